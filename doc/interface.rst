@@ -1,0 +1,625 @@
+Neenah-PAUT interface specification
+====================================
+
+Neenah-PAUT is a receive beamformer and echo processor for a 64:128 phased-array
+flaw detector. One shot fires a transmit law and forms ``NBEAM`` receive beams
+from the same channel samples. Each beam becomes one record on the record stream
+and one gate result on the gate stream. This note specifies everything that is
+seen at the ports and registers, to the bit, so that a model and a testbench can
+be written from it alone.
+
+Build parameters
+----------------
+
+=================== ======= ============= =========================================
+Parameter           Default Range         Notes
+=================== ======= ============= =========================================
+``NCH``             64      16 to 128     any value
+``CLK_PER_SAMPLE``  4       2 to 8        cycles between ADC strobes (``CPS`` below)
+``NBEAM``           4       1 to ``CPS``  receive beams per shot
+``ADC_W``           12      10 to 16      ADC word width
+``DLY_DEPTH``       1024    256 to 4096   delay buffer in samples, power of two
+``NLAW``            256     32 to 256     laws in both banks, power of two
+=================== ======= ============= =========================================
+
+Fixed numbers used throughout:
+
+=============== ============================== ===========================================
+Name            Value                          Meaning
+=============== ============================== ===========================================
+R               47                             filter roll, samples formed on either side
+D_MIN           8                              strobes between a sample and its first use
+G               32                             delay guard
+DLY_MAX         ``DLY_DEPTH`` - 32             largest integer delay part, samples
+T_SETUP         64                             setup cycles after an accepted trigger
+START_MIN       47                             smallest start delay S
+T_TX            2                              fire strobe to a zero-delay pulse, cycles
+TX_WINDOW       4096                           shot window for fire strobes, cycles
+T_DRAIN         512                            bound on a held trigger during a commit
+=============== ============================== ===========================================
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` except ``rst_ni`` and ``trig_i``.
+
+======================= ====== ====================== ============================================
+Port                    Dir    Width                  Description
+======================= ====== ====================== ============================================
+``clk_i``               in     1                      core clock, 384 MHz in the reference flow
+``rst_ni``              in     1                      asynchronous reset, active low
+``adc_strobe_i``        in     1                      one sample of every channel this cycle
+``adc_data_i``          in     ``NCH`` x ``ADC_W``    two's complement samples, channel i at
+                                                      ``[i*ADC_W +: ADC_W]``
+``adc_ovr_i``           in     ``NCH``                overrange bit per channel, with the strobe
+``fire_o``              out    ``NCH``                pulser fire strobes, active high
+``trig_i``              in     1                      external trigger, asynchronous, rising edge
+``trig_o``              out    1                      trigger out, high for 16 cycles per shot
+``s_axil_*``            in/out AXI4-Lite, 23-bit      register slave, 32-bit data, no PROT
+                               address
+``m_rec_t*``            out    64 data, 16 user       record stream master, with ``tready`` in
+``m_gate_t*``           out    64 data, 16 user       gate result stream master, with ``tready``
+``irq_o``               out    1                      level interrupt
+======================= ====== ====================== ============================================
+
+Clock and reset
+---------------
+
+There is one clock domain. ``rst_ni`` is asserted asynchronously and released
+through a two-stage reset synchronizer, so the internal reset ends on the second
+rising edge of ``clk_i`` after ``rst_ni`` rises. While the internal reset is
+asserted, no port accepts a transfer: ``s_axil_awready``, ``s_axil_wready`` and
+``s_axil_arready`` are low, ``m_rec_tvalid``, ``m_gate_tvalid``, ``fire_o``,
+``trig_o`` and ``irq_o`` are low, and ADC strobes and trigger edges are ignored.
+Outputs fall in the cycle reset is asserted, without waiting for a clock edge.
+
+Reset clears every register to its reset value in the register map, empties
+every FIFO, disarms the block, ends any shot without closing beats, and restarts
+the wall sample counter at zero. The DC estimates restart at zero. The law
+memory and the two sequence tables keep their contents, but these are not
+guaranteed after a reset in the middle of an AXI write, so firmware rewrites
+what it needs. The first cycle after the internal reset ends accepts an AXI
+transfer and an ADC strobe.
+
+Time base
+---------
+
+Every accepted ADC strobe gets a wall index W, counted from zero after reset.
+A shot fires on a strobe, and the wall index of that strobe is its fire index F.
+Everything in a shot is measured in samples from F. Channel data of strobe F is
+position 0.
+
+A shot runs as follows.
+
+#. A trigger is accepted in cycle t when the sequencer is idle and armed (see
+   `Shots and sweeps`_).
+#. Setup takes T_SETUP cycles. The shot fires on the first strobe in a cycle
+   t_F >= t + T_SETUP + 1, so t_F - t lies between T_SETUP + 1 and
+   T_SETUP + ``CPS``.
+#. Channel i fires in cycles t_F + T_TX + tx_delay(i) through
+   t_F + T_TX + tx_delay(i) + PULSE_WIDTH - 1, where tx_delay comes from the
+   transmit law. Nothing fires in cycle t_F + T_TX + TX_WINDOW or later. A pulse
+   that would reach past that is cut and ``ERR.TX_CUT`` is set. A channel whose
+   ``TX_EN`` bit is clear does not fire.
+#. ``trig_o`` is high in cycles t_F + T_TX to t_F + T_TX + 15 when
+   ``CTRL.TRIG_OUT_EN`` is set. The testbench uses it to find F.
+#. Record sample n of every beam is formed from the channel samples after the
+   strobe with W = F + S + n + D_MIN, for n from -R to L + R - 1. S is the start
+   delay and L the record length. The samples with n < 0 or n >= L are roll
+   samples that only feed the filters.
+#. The shot stays busy until cycle t_last + ``NBEAM`` - 1, where t_last is the
+   cycle of the strobe with W = F + S + L + R - 1 + D_MIN. A trigger in cycle
+   t_last + ``NBEAM`` or later is accepted.
+
+The shortest trigger period at which no trigger is lost is therefore
+
+   T_PRF_MIN = T_SETUP + NBEAM + (S + L + R + D_MIN) * CPS cycles,
+
+exact for the worst strobe phase (t_F = t + T_SETUP + ``CPS``). For the default
+build with S = 47 and L = 64 this is 732 cycles.
+
+Channel processing
+------------------
+
+Every channel runs on every strobe, armed or not. Let x be the ADC word as a
+signed ``ADC_W``-bit number, and x16 = x * 2^(16 - ``ADC_W``), a signed 16-bit
+value. With k = ``DC_SHIFT``:
+
+* The DC estimate m is a signed 32-bit accumulator, zero after reset.
+* If k = 0, y = x16 and m is not changed.
+* Otherwise y = x16 - (m >>> 16), and then m becomes m + ((x16 * 2^16 - m) >>> k).
+
+``>>>`` is an arithmetic shift (floor division by a power of two). y is a signed
+17-bit value. The gain trim g of the channel is unsigned 16-bit with 14 fraction
+bits (0x4000 is unity), and the processed sample is
+
+   z = sat16((y * g + 2^13) >>> 14)
+
+where sat16 saturates to -32768..32767. z is what the delay buffer stores.
+
+The delay buffer keeps the last ``DLY_DEPTH`` processed samples of every channel.
+A channel sample at a position below zero (before the fire strobe) reads as
+exactly zero.
+
+Delay generation
+----------------
+
+Each law has eight knot positions P_0 to P_7 (record sample indices, unsigned 16
+bits) in its header and, per channel i, eight knot words of a delay D_k, a slope
+s_k and a slope increment c_k:
+
+============ ====== ================ ========================== =====================
+Field        Bits   Type             LSB                        Range
+============ ====== ================ ========================== =====================
+D            17:0   unsigned         2^-6 sample                0 to 4096 - 2^-6
+s            38:18  signed           2^-19 sample per sample    -2 to 2 - 2^-19
+c            63:39  signed           2^-31 sample per sample^2  -2^-7 to 2^-7 - 2^-31
+============ ====== ================ ========================== =====================
+
+Per beam and channel, the delay is produced by two accumulators with 31
+fraction bits, a delay accumulator d (signed 56 bits) and a slope accumulator s
+(signed 41 bits). Neither can overflow for the record lengths allowed.
+
+* Before the first formed sample (n = -R), d = D_0 * 2^25, s = 0 and the next
+  knot index is 0.
+* For each record sample n in order, if the next knot index j is below 8 and
+  n = P_j, then d = D_j * 2^25, s = s_j * 2^12, and j advances. Knots whose
+  positions are not reached, or are not strictly increasing, are never loaded.
+* The delay used for sample n is the value of d at that point.
+* After sample n has been formed, d = d + s and then s = s + c_j', where j' is
+  the last knot loaded. Before any knot is loaded, d and s do not change.
+
+So within the segment from P_k, d at sample P_k + m equals
+D_k + s_k * m + c_k * m(m-1)/2 exactly. The used delay in 1/16 sample is
+
+   d16 = (d + 2^26) >>> 27
+
+clamped to 0 .. 16 * DLY_MAX + 15. A clamp sets ``ERR.CLAMP`` and the clamp
+flag of that beam's record (closing beat and gate result). The clamp applies to
+every channel, whether or not it is in the aperture.
+
+Field widths. Any real segment d(m) = D + s*m + c*m(m-1)/2 with 0 <= D <= DLY_MAX,
+|s + c*m| <= 1 and |c| < 2^-7 over m = 0 .. 16,383 can be held within 1/32
+sample by the knot word. Round c to the 2^-31 grid (error at most 2^-32). The
+residual quadratic has a leading coefficient of at most 2^-33 and its best
+straight-line fit over 16,384 samples is within 2^-33 * 2^28 / 8 = 2^-8 sample.
+Round the slope, corrected by that line, to 2^-19 (error at most 2^-20 per
+sample), and centre the resulting ramp with D, which leaves at most
+2^-20 * 2^14 / 2 = 2^-7. Round D to 2^-6 (error at most 2^-7). The sum is
+5/256 sample, below 1/32. The accumulators add exactly, so the generated delay
+is the exact polynomial of the field values. ``model/laws.py`` fits knots this
+way. Receive curvature for an element inside an aperture of F-number 1 or more
+stays below 2^-7 sample per sample squared from 16 samples on, so c fits.
+
+Aperture
+~~~~~~~~
+
+The header gives the aperture of the law: a centre c_a and a starting half-width
+h0 in 1/16 element, a growth per sample gr in 2^-16 of 1/16 element, a maximum
+half-width h_max, a taper width of 2^T elements and an enable bit. For record
+sample n the half-width in 1/16 element is
+
+   h(n) = min(h_max, h0 + ((max(n, 0) * gr) >> 16)).
+
+For channel i, with distance e_i = |16 i - c_a| in 1/16 element, the taper is
+
+   tau_i = 1024 if e_i <= h(n), otherwise max(0, 1024 - (e_i - h(n)) * 2^(6 - T))
+
+and the effective weight is w_i = (apod_i * tau_i + 512) >> 10, where apod_i is
+the 10-bit apodization of channel i in the receive law. With the aperture
+disabled, w_i = apod_i. An aperture of one element is h0 = h_max = 0, T = 0 and
+c_a = 16 i: channel i gets its full apodization and every other channel zero.
+T above 6 is treated as 6.
+
+Interpolation and sum
+---------------------
+
+Write the used delay as d16 = 16 a + phi, with integer a and phi in 0..15. Record
+sample n of the beam reads channel positions m0 - 2, m0 - 1, m0 and m0 + 1 with
+m0 = S + n - a, and interpolates to position m0 - phi/16. The coefficient of tap
+j (j = 0..3 for positions m0 - 2 + j) at phase phi is
+
+   h[phi][j] = round(L_j(-phi/16) * 2^14)
+
+where L_j is the cubic Lagrange basis polynomial on the nodes -2, -1, 0, 1 and
+round() rounds half away from zero. Phase 0 is the unit vector (0, 0, 16384, 0).
+The table is generated by ``util/gen_interp.py`` into
+``rtl/npa_interp_pkg.sv``. For each channel i with samples z at those
+positions (zero below position 0):
+
+   v_i = (sum_j h[phi_i][j] * z_j + 2^11) >>> 12            (signed 19 bits)
+   p_i = v_i * w_i                                          (signed 29 bits)
+   B   = sum_i p_i                                          (signed 36 bits, exact)
+   b   = sat22((B + 2^(5 + N)) >>> (6 + N))
+
+N is ``NORM_SHIFT`` and sat22 saturates to a signed 22-bit value. b is the beam
+sample with 6 fraction bits below the 16-bit sample scale (1/64 LSB).
+
+Echo processing
+---------------
+
+Each beam's samples b[n], n = -R .. L + R - 1, pass through one chain. All
+beams share the coefficients. Filter states never carry data across records
+that reaches a record sample, because the roll covers both filters.
+
+FIR
+~~~
+
+The FIR has 64 taps built from 32 mirrored pairs, with a symmetric coefficient
+a_j and an antisymmetric coefficient b_j per pair (signed 16 bits, LSB 2^-15):
+
+   F[n] = sum_{j=0}^{31} a_j (b[n-j] + b[n-63+j]) + b_j (b[n-j] - b[n-63+j])
+   y[n] = sat22((F[n] + 2^14) >>> 15)
+
+This is the impulse response h[j] = a_j + b_j, h[63-j] = a_j - b_j, so any
+64-tap response can be set. Band-pass filters use b_j = 0 and have a group delay
+of 31.5 samples. The reset value a_31 = b_31 = 16384 is a pure delay of 31
+samples. Samples before the record (n < -R) are taken as whatever the filter
+held; they never reach an output sample.
+
+Hilbert FIR and magnitude
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Hilbert FIR has 31 taps, antisymmetric, with the odd taps q_1, q_3 .. q_15
+programmable (signed 16 bits, LSB 2^-15):
+
+   H[n] = sum_{m in 1,3,..,15} q_m (y[n-15-m] - y[n-15+m])
+   Q[n] = sat22((H[n] + 2^14) >>> 15)
+   I[n] = y[n-15]
+   M[n] = floor(sqrt(I[n]^2 + Q[n]^2))                      (unsigned 22 bits)
+
+The reset values of q_1 .. q_15 are 20676, 6415, 3319, 1877, 1044, 539, 253 and
+124 (2/(pi m) with a Hamming taper).
+
+The output sample for record sample n uses the chain at input index n + 46,
+so with the reset filters I is b itself. Define for n = 0 .. L-1:
+
+   Ir[n] = I[n + 46],  Mr[n] = M[n + 46]
+
+TCG
+~~~
+
+Time-corrected gain has 16 points (position P_j, gain G_j unsigned 16 bits with
+LSB 2^-8, slope D_j signed 32 bits with LSB 2^-24 per sample). An unsigned 32-bit
+accumulator g with LSB 2^-24 follows the same rule as the knots: before n = 0,
+g = G_0 * 2^16 and the next point is 0; at n = P_j (next point j) g = G_j * 2^16;
+after each sample g = g + D_j' saturated to 0 .. 2^32 - 1, with j' the last point
+loaded, and g is unchanged before any point is loaded. The gain of sample n is
+gu = g >> 12 (20 bits, 12 fraction bits). TCG is shared by every beam.
+
+   E[n]  = min(2^22 - 1, (Mr[n] * gu + 2^11) >> 12)        gained envelope
+   RF[n] = sat22((Ir[n] * gu + 2^11) >>> 12)                gained RF
+
+The reset TCG is point 0 at position 0 with gain 1.0 (256) and slope 0, and
+points 1 to 15 at position 0xFFFF, so the gain is unity.
+
+Output samples and decimation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 16-bit output sample is sat16((RF[n] + 32) >>> 6) in RF mode and
+min(65535, (E[n] + 32) >> 6) in envelope mode. With decimation D (1 to 16),
+output sample k covers record samples kD to min(kD + D, L) - 1 and holds the
+largest envelope sample, or in RF mode the sample of largest magnitude, with
+ties going to the earliest. A record has K = ceil(L / D) output samples.
+
+Gates
+-----
+
+Gates see the full-rate gained envelope E[n] and the ungained envelope U[n] =
+Mr[n] for n = 0 .. L-1 of every record. Each beam has four gates A, B, C and D
+from its receive law header: start, length, threshold T, enable and, for B to D,
+a follow bit. A threshold is compared as E[n] >= 64 T. amp16(e) is
+min(65535, (e + 32) >> 6).
+
+Window. A gate covers record samples start .. start + length - 1, clipped to
+0 .. L-1. A following gate starts at n_A + start instead, where n_A is gate A's
+first crossing sample. A following gate does not open if gate A is disabled or
+never crosses. A gate with an empty window does not open.
+
+Peak. The peak index p is the first sample of the window with the largest E.
+The peak amplitude is amp16(E[p]).
+
+Time of flight. The peak position comes from a three-point fit on U around a
+centre c chosen from p. A local maximum of U is a sample i with
+1 <= i <= L-2 and U[i-1] <= U[i] > U[i+1].
+
+* If p >= 1 and U[p] < U[p-1] (U is already falling), c is the latest local
+  maximum below p.
+* Otherwise c is the earliest local maximum at or after p.
+
+If no such c exists, the position is 16 p and the fit-valid bit is clear.
+Otherwise, with a = U[c-1], b = U[c], e = U[c+1] and den = 2 (2b - a - e),
+
+   q = floor((32 |e - a| + den) / (2 den)),   position = 16 c + sign(e - a) q
+
+in 1/16 sample, with the fit-valid bit set. q lies in 0..8.
+
+First crossing. The crossing sample is the first n of the window with
+E[n] >= 64 T. If it is the first sample of the window the crossing is 16 n.
+Otherwise, with e0 = E[n-1] and e1 = E[n],
+
+   crossing = 16 (n - 1) + floor(16 (64 T - e0) / (e1 - e0))
+
+in 1/16 sample. A gate with no crossing has its crossed bit clear and a
+crossing of 0.
+
+Maxima. Gate A also keeps the four largest local maxima of E inside its window
+(samples i with i-1 and i+1 in the window and E[i-1] <= E[i] > E[i+1]), in
+descending order of E with ties in order of index. Fewer than four leave the
+rest of the entries zero.
+
+An aborted record has zero in every gate field. A disabled gate, or one that did
+not open, has zero in every field.
+
+Record stream
+-------------
+
+Each record is a run of data beats followed by one closing beat with ``tlast``
+set. Data beat j carries output samples 4j to 4j + 3 at bits 15:0, 31:16, 47:32
+and 63:48. The last data beat is zero padded. A record has ceil(K / 4) data
+beats. The beats of the records of one shot interleave, and ``tuser`` tells them
+apart.
+
+============ =========== =================================================
+``tuser``    Field       Meaning
+============ =========== =================================================
+7:0          LAW         global law number of the record
+8            START       first beat of the record that is delivered
+9            TRUNC       closing beat of a truncated or aborted record
+12:10        BEAM        beam index within the shot
+15:13        0
+============ =========== =================================================
+
+=========== ============ =================================================
+Closing     Field        Meaning
+``tdata``
+=========== ============ =================================================
+15:0        COUNT        output samples delivered in the data beats
+31:16       LOST         records of this beam lost since the previous
+                         closing beat of the beam, saturating
+32          TRUNC        data beats were dropped
+33          ABORT        the shot was aborted or the watchdog fired
+34          OVR          an ADC overrange bit was set on a strobe from F to
+                         the strobe of the shot's last formed sample
+35          CLAMP        a delay of this beam was clamped in this record
+47:36       0
+63:48       ENTRY        sweep position of the shot
+=========== ============ =================================================
+
+The record stream has a 2,048-beat output FIFO. A data beat that finds it full
+is dropped, the record is marked truncated, and the rest of its data beats are
+dropped. The closing beat of a record is written when the record ends. If the
+FIFO is full then, it waits in a slot of its beam outside the FIFO and is
+written ahead of any data beat as soon as an entry frees. While a beam's slot is
+occupied, a record of that beam that starts is dropped whole and counted in the
+beam's LOST count and in ``CNT_LOST``. A record is thus delivered whole,
+delivered truncated with a closing beat, or counted as lost. A record with
+TRUNC set counts once in ``CNT_TRUNC``.
+
+At the highest record rate the FIFO fills at 1/4 beat per cycle, so a stall of
+2,048 cycles fills about 520 entries and loses nothing.
+
+Gate stream
+-----------
+
+Each record gives one gate result of eight beats, ``tlast`` on beat 7. ``tuser``
+has the record's LAW and BEAM, START on beat 0, and TRUNC on every beat when the
+record was truncated or aborted.
+
+====== =======================================================================
+Beat   Contents
+====== =======================================================================
+0      7:0 LAW, 10:8 BEAM, 31:16 ENTRY, 32 TRUNC, 33 ABORT, 34 OVR, 35 CLAMP,
+       38:36 number of gate A maxima (0 to 4), 63:48 record length L
+1 to 4 gate A to D: 15:0 peak amplitude, 35:16 peak position (1/16 sample),
+       55:36 first crossing (1/16 sample), 56 open, 57 crossed, 58 fit valid
+5      peak index of gate A to D at 15:0, 31:16, 47:32, 63:48
+6      gate A maximum 0 (15:0 amplitude, 31:16 index), maximum 1 (47:32, 63:48)
+7      gate A maximum 2 and maximum 3, as beat 6
+====== =======================================================================
+
+Unused bits are zero. The gate FIFO holds 256 beats. A result that finds fewer
+than eight free entries is dropped whole and counted in ``CNT_GATE_DROP``. The
+first beat of a result is valid no later than 256 cycles after the record's
+last record sample (n = L-1) reaches the gates, when ``tready`` is high.
+
+Shots and sweeps
+----------------
+
+Laws are numbered globally from 0 to ``NLAW`` - 1. The top bit of the law
+number is the bank: bank A holds laws 0 to ``NLAW``/2 - 1 and bank B the rest.
+A sweep is ``SEQ_LEN`` entries of the active sequence table. Each entry holds a
+transmit law and a first receive law. Beam b uses receive law
+bank | ((first + b) mod (``NLAW``/2)) within the first receive law's bank.
+
+The sweep configuration (table, allowed banks, ``SEQ_LEN``) is double-buffered.
+Firmware writes ``SWEEP_NEXT`` and requests a swap. A bank is in use when the
+active configuration allows it, and a table is in use when the active
+configuration selects it and its ``SEQ_LEN`` is not zero.
+
+The sweep position is the entry the next accepted trigger uses. It starts at 0
+on every arm and advances on each accepted trigger. After the last entry it
+returns to 0, which is a sweep boundary. An entry is skipped, with no fire and
+no records, when a law of the shot lies in a bank that is not allowed
+(``ERR.SKIP_BANK``) or when the transmit law and the first receive law lie in
+different banks (``ERR.SKIP_SPLIT``). A transmit law shared by both banks must
+be written into both. Skipped entries count in ``CNT_SKIPPED``.
+
+The end-of-sweep interrupt is raised when the last gate result of the sweep's
+last entry has been written to the gate FIFO or dropped. If that entry was
+skipped, an end marker travels down the pipeline behind the earlier shots and
+raises the interrupt when it reaches the gates. With ``CTRL.SINGLE`` set, the
+block disarms itself when the sweep position returns to 0.
+
+Swap. ``CMD.SWAP`` sets ``STATUS.SWAP_PENDING``. The swap applies when the
+sequencer is idle at a sweep boundary: armed at position 0 with no shot in
+progress, or disarmed with no shot in progress. A pending swap never applies in
+mid-shot, and a shot reads laws only from the configuration latched at its
+setup. A trigger that arrives while a swap is pending at a boundary is held and
+fires once the swap has applied, so a swap and a trigger in the same cycle
+apply the swap first.
+
+Commit. Settings in the shadow range (start delay to pulse width, FIR, Hilbert,
+TCG and gain trims) are written to a shadow copy and read back from it.
+``CMD.COMMIT`` sets ``STATUS.COMMIT_PENDING``. The commit applies all shadow
+values at once when the sequencer is idle at a sweep boundary and the pipeline
+is idle, that is every slot of earlier shots has retired from the echo
+processing and gates. A trigger that arrives while a commit is pending at a
+boundary is held (one trigger, further ones count as overruns) and fires once
+the commit has applied, at most T_DRAIN cycles after it arrived.
+
+Abort and watchdog. ``CMD.ABORT`` or a gap of more than ``WDOG`` cycles between
+strobes while a shot is in progress ends the shot. Records of the shot that
+have started get closing beats with ABORT set (and ``tuser`` TRUNC), and gate
+results with ABORT set. A shot aborted in setup produces nothing. The abort travels down the
+pipeline behind earlier shots, which complete normally. The block disarms and
+``IRQ.ABORT_END`` is raised when the sequencer is idle again.
+
+Registers
+---------
+
+The register slave serves one transaction at a time. AW and W may arrive in
+either order. When a write and a read are both waiting in one cycle, the write
+is served first, so a read of the same register returns the new value. Every
+transfer gets OKAY unless the error table says SLVERR, and a refused write has
+no side effect. Partial ``wstrb`` is allowed on registers (bytes not enabled
+keep their value) but refused on law memory and sequence tables.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+======= ================ ====== ========================================================
+Offset  Name             Access Fields
+======= ================ ====== ========================================================
+0x000   ID               RO     0x4E504101
+0x004   PARAM0           RO     7:0 NCH, 11:8 CPS, 15:12 NBEAM, 20:16 ADC_W
+0x008   PARAM1           RO     15:0 DLY_DEPTH, 24:16 NLAW
+0x010   CTRL             RW     0 TRIG_EXT, 1 SINGLE, 2 TRIG_OUT_EN (reset 0)
+0x014   CMD              WO     0 ARM, 1 DISARM, 2 ABORT, 3 SWAP, 4 COMMIT; reads 0
+0x018   STATUS           RO     0 ARMED, 3:1 SEQ_STATE, 4 SWAP_PENDING,
+                                5 COMMIT_PENDING, 6 PIPE_IDLE, 31:16 POSITION
+0x01C   ERR              W1C    0 STROBE, 1 CLAMP, 2 TX_CUT, 3 SKIP_BANK, 4 SKIP_SPLIT,
+                                5 ARM_REFUSED, 6 WDOG, 7 START_CLAMP, 8 OVERRANGE
+0x020   IRQ_STATUS       W1C    0 SWEEP_END, 1 ERROR, 2 OVERRUN, 3 TRUNC, 4 GATE_DROP,
+                                5 SWAP, 6 COMMIT, 7 ABORT_END
+0x024   IRQ_ENABLE       RW     as IRQ_STATUS, reset 0
+0x030   OVR_CH0..3       W1C    sticky overrange of channels 32w to 32w + 31
+0x040   CNT_OVERRUN      RC     triggers lost while busy
+0x044   CNT_TRUNC        RC     truncated records
+0x048   CNT_LOST         RC     records lost whole
+0x04C   CNT_GATE_DROP    RC     gate results dropped
+0x050   CNT_SHOTS        RC     shots fired
+0x054   CNT_SWEEPS       RC     end-of-sweep events
+0x058   CNT_SKIPPED      RC     entries skipped
+0x060   PRF_PERIOD       RW     internal trigger period in cycles, 0 stops it (reset 0)
+0x064   WDOG             RW     strobe watchdog in cycles, 0 disables (reset 4096)
+0x080   SWEEP_NEXT       RW     0 TABLE, 1 BANK_A, 2 BANK_B, 24:16 SEQ_LEN
+0x084   SWEEP_ACTIVE     RO     as SWEEP_NEXT, reset 0
+======= ================ ====== ========================================================
+
+SEQ_STATE is 0 idle, 1 setup, 2 waiting for the fire strobe, 3 acquiring,
+4 holding a trigger. Counters are 32 bits and saturate. RC means read-only,
+cleared by a write of any value. ``irq_o`` is the OR of IRQ_STATUS AND
+IRQ_ENABLE. IRQ.ERROR is set whenever an ERR bit goes from 0 to 1, and IRQ.TRUNC
+and IRQ.GATE_DROP with each increment of their counters. ``CMD.ARM`` starts the
+sweep at position 0. It is refused, with ``ERR.ARM_REFUSED``, when the active
+``SEQ_LEN`` is zero. ``CMD.DISARM`` lets the current shot finish. ``CMD.ABORT``
+also disarms. When ARM and DISARM are written together, DISARM wins. With
+``CTRL.TRIG_EXT`` clear the internal timer triggers every ``PRF_PERIOD`` cycles
+from the cycle the arm takes effect. With it set, each rising edge of
+``trig_i`` is a trigger, three cycles after it is sampled. Triggers while
+disarmed are ignored. ``SEQ_LEN`` above ``NLAW`` is stored as ``NLAW``.
+
+Shadowed settings
+~~~~~~~~~~~~~~~~~
+
+========== ============= ============================================== ============
+Offset     Name          Fields                                         Reset
+========== ============= ============================================== ============
+0x100      START_DELAY   15:0 S, samples from the fire; below 47 is     47
+                         stored as 47 and sets ERR.START_CLAMP
+0x104      REC_LEN       14:0 L, stored clamped to 64 .. 16384          64
+0x108      DECIM         4:0 D, stored clamped to 1 .. 16               1
+0x10C      MODE          0 ENVELOPE (0 is RF)                           0
+0x110      DC_SHIFT      3:0 k of the DC filter, 0 bypasses             0
+0x114      NORM_SHIFT    2:0 N of the beam normalize                    ceil(log2 NCH)
+0x118      PULSE_WIDTH   7:0 fire pulse width in cycles, 0 stored as 1  8
+0x1000+4j  FIR_A[j]      15:0 a_j, j = 0..31                            a_31 = 16384
+0x1080+4j  FIR_B[j]      15:0 b_j, j = 0..31                            b_31 = 16384
+0x1100+4k  HILBERT[k]    15:0 q_(2k+1), k = 0..7                        see above
+0x1200+8j  TCG_POS[j]    15:0 P_j, 31:16 G_j                            see above
+0x1204+8j  TCG_SLOPE[j]  31:0 D_j                                       0
+0x1400+4i  GAIN_TRIM[i]  15:0 gain of channel i < NCH                   0x4000
+========== ============= ============================================== ============
+
+Sequence tables and law memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sequence table 0 is at 0x2000 + 4e and table 1 at 0x2400 + 4e, entry e below
+``NLAW``: bits 7:0 the transmit law, 15:8 the first receive law.
+
+Law L (below ``NLAW``) occupies 16 KiB at 0x400000 + L * 0x4000:
+
+================== ======================================================
+Offset             Contents
+================== ======================================================
+(128 k + i) * 8    knot k of channel i, bits 31:0; + 4 for bits 63:32
+0x2000 + 4 i       11:0 TX_DELAY (cycles), 12 TX_EN, 25:16 APOD
+0x2200, 0x2204,    knot positions: word w holds P_2w at 15:0 and P_2w+1 at
+0x2208, 0x220C     31:16
+0x2210             11:0 aperture centre, 27:16 h0, 30:28 T, 31 enable
+0x2214             19:0 growth per sample
+0x2218             11:0 h_max
+0x2220 + 8 g       gate g (A = 0 .. D = 3): 15:0 start, 31:16 length
+0x2224 + 8 g       15:0 threshold, 16 enable, 17 follow (ignored for A)
+================== ======================================================
+
+Channel i must be below ``NCH`` and knot k below 8. Other offsets in the window
+are unmapped. The header word at 0x221C is stored but unused.
+
+Errors
+------
+
+=============================================== ==========================================
+Case                                            Outcome
+=============================================== ==========================================
+trigger while a shot is busy                    ``CNT_OVERRUN`` + 1, IRQ.OVERRUN, dropped,
+                                                the position does not advance
+strobe fewer than ``CPS`` cycles after the last ERR.STROBE; records keep their length and
+                                                framing, their content is not specified
+no strobe for ``WDOG`` cycles in a shot         as ``CMD.ABORT``, ERR.WDOG
+entry with a law in a bank that is not allowed  skipped, ERR.SKIP_BANK, ``CNT_SKIPPED``
+entry with tx and rx laws in different banks    skipped, ERR.SKIP_SPLIT, ``CNT_SKIPPED``
+delay outside 0 .. DLY_MAX                      clamped, ERR.CLAMP, record flag CLAMP
+fire pulse past the shot window                 cut, ERR.TX_CUT
+output FIFO full                                truncated record or lost record, counters
+gate FIFO short of eight entries                result dropped, ``CNT_GATE_DROP``; the
+                                                end of sweep is still signalled
+unmapped address                                SLVERR, read data 0
+partial ``wstrb`` on law memory or sequence     SLVERR
+table
+write or read of law memory in a bank in use,   SLVERR
+or of a sequence table in use
+arm with an active ``SEQ_LEN`` of zero          refused, ERR.ARM_REFUSED
+ADC overrange bit                               ``OVR_CH`` bit, ERR.OVERRANGE, OVR flag of
+                                                the shot's records
+=============================================== ==========================================
+
+Requests that meet
+------------------
+
+=================================================== ================================================
+Requests in one cycle or on one resource            Outcome
+=================================================== ================================================
+AXI write and read waiting together                 the write is served first
+counter increment and clearing write                the counter becomes 1 if it incremented
+W1C clear and a new set of the same bit             the bit stays set
+swap and trigger                                    the swap applies first, the trigger is held
+commit and a record tail in the pipeline            the commit waits for the pipeline to be idle
+law or sequence write and the live configuration    checked against the configuration active when
+                                                    the write is served; a swap waits for an AXI
+                                                    access in progress
+ARM while a shot of a disarm is finishing           the arm takes effect when the sequencer is idle
+trigger and ``CMD.DISARM`` together                 disarm first, the trigger is ignored
+two triggers held during a commit                   the first is held, the second is an overrun
+=================================================== ================================================

@@ -1,0 +1,35 @@
+// Simulation model of the 2048 x 39 single-port macro.
+module fakeram7_2048x39 (
+  input  wire        clk,
+  input  wire        ce_in,
+  input  wire        we_in,
+  input  wire [10:0] addr_in,
+  input  wire [38:0] wd_in,
+  output reg  [38:0] rd_out
+);
+
+  reg [38:0] mem[0:2047];
+  integer word;
+
+  always @(posedge clk) begin
+    if (ce_in === 1'b1 && we_in === 1'b0) begin
+      rd_out <= mem[addr_in];
+    end else if (ce_in !== 1'b0 && we_in !== 1'b1) begin
+      rd_out <= {39{1'bx}};
+    end
+
+    // An unknown enable or address spoils the words it may have written.
+    if (ce_in === 1'b1 && we_in === 1'b1 && ^addr_in !== 1'bx) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in !== 1'b0 && we_in !== 1'b0) begin
+      if (^addr_in !== 1'bx) begin
+        mem[addr_in] <= {39{1'bx}};
+      end else begin
+        for (word = 0; word < 2048; word = word + 1) begin
+          mem[word] <= {39{1'bx}};
+        end
+      end
+    end
+  end
+
+endmodule
