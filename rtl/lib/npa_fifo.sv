@@ -29,7 +29,8 @@ module npa_fifo #(
   logic              pop;
   logic [CountW-1:0] count_q;
 
-  assign in_ready_o = count_q != Full;
+  // A flush refuses the push of its own cycle, while a pop in that cycle still takes the head entry.
+  assign in_ready_o = count_q != Full && !flush_i;
   assign push       = in_valid_i && in_ready_o;
   assign pop        = out_valid_o && out_ready_i;
   assign count_o    = count_q;
@@ -160,7 +161,7 @@ module npa_fifo #(
     assign out_data_o  = buf_q[0];
 
     `NPA_ASSERT(a_buf_bound, buf_count_q <= 2'd2)
-    `NPA_ASSERT(a_buf_room, buf_claimed + {1'b0, bypass} <= 2'd2)
+    `NPA_ASSERT(a_buf_room, 32'(buf_claimed) + 32'(bypass) <= 2)
     `NPA_ASSERT(a_no_bubble, ram_count_q != '0 |-> buf_count_q != '0 || read_pending_q)
     `NPA_ASSERT(a_count_sum,
                 32'(count_q) == 32'(ram_count_q) + 32'(read_pending_q) + 32'(buf_count_q))
@@ -172,8 +173,9 @@ module npa_fifo #(
   `NPA_ASSERT(a_no_push_full, push |-> count_q < Full)
   `NPA_ASSERT(a_no_pop_empty, pop |-> count_q != '0)
   `NPA_ASSERT(a_count_bound, count_q <= Full)
-  `NPA_ASSERT(a_out_hold, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable
-                          (out_data_o))
+  `NPA_ASSERT(a_out_hold, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o)
+  `NPA_ASSERT(a_data_hold, out_valid_o && !out_ready_i && !flush_i |=> $stable(out_data_o))
+  `NPA_ASSERT(a_flush_empty, flush_i |=> count_q == '0 && !out_valid_o)
   `NPA_ASSERT_KNOWN(a_ready_known, in_ready_o)
   `NPA_ASSERT_KNOWN(a_valid_known, out_valid_o)
 

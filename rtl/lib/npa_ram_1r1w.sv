@@ -87,7 +87,7 @@ module npa_ram_1r1w #(
       if (re_i) begin
         rdata_q <= mem_q[raddr_i];
 `ifndef SYNTHESIS
-        // The order of a read and a write of one address is free, so the model returns X.
+        // A read and a write of one address may come in either order, and the model returns X.
         if (we_i && waddr_i == raddr_i) begin
           rdata_q <= 'x;
         end
@@ -133,7 +133,7 @@ module npa_ram_1r1w #(
       assign rrow = '0;
     end
 
-    // The macro outputs hold between reads, so only the row select is registered.
+    // Only the row select is registered, because the macro outputs hold between reads.
     always_ff @(posedge clk_i) begin
       if (re_i) begin
         rrow_q <= rrow;
@@ -141,11 +141,13 @@ module npa_ram_1r1w #(
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
+      localparam logic [RowW-1:0] RowIndex = RowW'(row);
+
       logic row_we;
       logic row_re;
 
-      assign row_we = we_i && (wrow == RowW'(row));
-      assign row_re = re_i && (rrow == RowW'(row));
+      assign row_we = we_i && (wrow == RowIndex);
+      assign row_re = re_i && (rrow == RowIndex);
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
         logic [MacroBits-1:0] tile_rdata;

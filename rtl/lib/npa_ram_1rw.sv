@@ -135,7 +135,7 @@ module npa_ram_1rw #(
       assign row = '0;
     end
 
-    // The macro outputs hold between reads, so only the row select is registered.
+    // Only the row select is registered, because the macro outputs hold between reads.
     always_ff @(posedge clk_i) begin
       if (read) begin
         row_q <= row;
@@ -143,9 +143,11 @@ module npa_ram_1rw #(
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
+      localparam logic [RowW-1:0] RowIndex = RowW'(r);
+
       logic row_ce;
 
-      assign row_ce = ce_i && (row == RowW'(r));
+      assign row_ce = ce_i && (row == RowIndex);
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
         logic [MacroBits-1:0] tile_rdata;
