@@ -300,7 +300,7 @@ The 16-bit output sample is sat16((RF[n] + 32) >>> 6) in RF mode and
 min(65535, (E[n] + 32) >> 6) in envelope mode. With decimation D (1 to 16),
 output sample k covers record samples kD to min(kD + D, L) - 1 and holds the
 largest envelope sample, or in RF mode the sample of largest magnitude, with
-ties going to the earliest. A record has K = ceil(L / D) output samples.
+ties going to the earliest. Both compare the 16-bit output samples. A record has K = ceil(L / D) output samples.
 
 Gates
 -----
@@ -426,7 +426,8 @@ last record sample (n = L-1) reaches the gates, when ``tready`` is high.
 Shots and sweeps
 ----------------
 
-Laws are numbered globally from 0 to ``NLAW`` - 1. The top bit of the law
+Laws are numbered globally from 0 to ``NLAW`` - 1. Law numbers in the
+sequence tables are taken modulo ``NLAW``. The top bit of the law
 number is the bank: bank A holds laws 0 to ``NLAW``/2 - 1 and bank B the rest.
 A sweep is ``SEQ_LEN`` entries of the active sequence table. Each entry holds a
 transmit law and a first receive law. Beam b uses receive law
@@ -458,6 +459,11 @@ mid-shot, and a shot reads laws only from the configuration latched at its
 setup. A trigger that arrives while a swap is pending at a boundary is held and
 fires once the swap has applied, so a swap and a trigger in the same cycle
 apply the swap first.
+
+Channel settings (``DC_SHIFT`` and the gain trims) act on every strobe, so a
+commit that changes them while strobes run takes effect on a strobe that the
+specification does not fix. Firmware commits them before the ADC runs, or
+accepts a short settling of the DC estimate.
 
 Commit. Settings in the shadow range (start delay to pulse width, FIR, Hilbert,
 TCG and gain trims) are written to a shadow copy and read back from it.

@@ -63,8 +63,8 @@ package npa_pkg;
   // LAW MEMORY FORMATS
   typedef struct packed {
     logic signed [24:0] slope_inc;  // LSB 2^-31 sample per sample^2
-    logic signed [20:0] slope;  // LSB 2^-19 sample per sample
-    logic [17:0]        delay;  // LSB 2^-6 sample
+    logic signed [20:0] slope;      // LSB 2^-19 sample per sample
+    logic [17:0]        delay;      // LSB 2^-6 sample
   } knot_t;
 
   typedef struct packed {
@@ -86,15 +86,15 @@ package npa_pkg;
   typedef struct packed {
     logic        enable;
     logic [2:0]  taper_log2;  // taper width 2^t elements
-    logic [11:0] half_max;  // 1/16 element
-    logic [19:0] growth;  // 2^-16 of 1/16 element per sample
+    logic [11:0] half_max;    // 1/16 element
+    logic [19:0] growth;      // 2^-16 of 1/16 element per sample
     logic [11:0] half_start;  // 1/16 element
-    logic [11:0] center;  // 1/16 element
+    logic [11:0] center;      // 1/16 element
   } aperture_t;
 
   typedef struct packed {
-    gate_cfg_t [Ngate-1:0] gate;
-    aperture_t             aperture;
+    gate_cfg_t [Ngate-1:0]  gate;
+    aperture_t              aperture;
     logic [KnotN-1:0][15:0] knot_pos;
   } law_header_t;
 
@@ -141,7 +141,7 @@ package npa_pkg;
 
   typedef struct packed {
     logic [8:0] seq_len;
-    logic [1:0] banks;  // bit 0 bank A, bit 1 bank B
+    logic [1:0] banks;      // bit 0 bank A, bit 1 bank B
     logic       table_sel;
   } sweep_cfg_t;
 
@@ -158,21 +158,21 @@ package npa_pkg;
   } slot_kind_e;
 
   typedef struct packed {
-    slot_kind_e               kind;
-    logic [BeamW-1:0]         beam;
-    logic signed [NIdxW-1:0]  n;  // record sample index, -R .. L+R-1
-    logic                     first;  // n == -R
-    logic                     last;  // n == L+R-1
-    logic                     ovr;  // overrange in the shot, on the last slot only
-    logic                     clamp;  // delay clamped in this record, on the last slot only
+    slot_kind_e              kind;
+    logic [BeamW-1:0]        beam;
+    logic signed [NIdxW-1:0] n;      // record sample index, -R .. L+R-1
+    logic                    first;  // n == -R
+    logic                    last;   // n == L+R-1
+    logic                    ovr;    // overrange in the shot, on the last slot only
+    logic                    clamp;  // delay clamped in this record, on the last slot only
   } slot_tag_t;
 
   // RECORD DESCRIPTOR
   typedef struct packed {
-    logic [MaxNbeam-1:0][LawW-1:0]        law;
-    gate_cfg_t [MaxNbeam-1:0][Ngate-1:0]     gate;
-    logic [15:0]                          entry;  // sweep position of the shot
-    logic                                 sweep_last;  // last entry of the sweep
+    logic [MaxNbeam-1:0][LawW-1:0]       law;
+    gate_cfg_t [MaxNbeam-1:0][Ngate-1:0] gate;
+    logic [15:0]                         entry;       // sweep position of the shot
+    logic                                sweep_last;  // last entry of the sweep
   } rec_desc_t;
 
   // SEQUENCER STATES
@@ -186,76 +186,76 @@ package npa_pkg;
 
   // STREAM USER FIELD
   typedef struct packed {
-    logic [2:0]      rsvd;
+    logic [2:0]       rsvd;
     logic [BeamW-1:0] beam;
-    logic            trunc;
-    logic            start;
-    logic [LawW-1:0] law;
+    logic             trunc;
+    logic             start;
+    logic [LawW-1:0]  law;
   } tuser_t;
 
   // REGISTER MAP (byte offsets)
-  localparam logic [AxiAw-1:0] RegId          = 23'h00_0000;
-  localparam logic [AxiAw-1:0] RegParam0      = 23'h00_0004;
-  localparam logic [AxiAw-1:0] RegParam1      = 23'h00_0008;
-  localparam logic [AxiAw-1:0] RegCtrl        = 23'h00_0010;
-  localparam logic [AxiAw-1:0] RegCmd         = 23'h00_0014;
-  localparam logic [AxiAw-1:0] RegStatus      = 23'h00_0018;
-  localparam logic [AxiAw-1:0] RegErr         = 23'h00_001C;
-  localparam logic [AxiAw-1:0] RegIrqStatus   = 23'h00_0020;
-  localparam logic [AxiAw-1:0] RegIrqEnable   = 23'h00_0024;
-  localparam logic [AxiAw-1:0] RegOvrCh0      = 23'h00_0030;  // four words, 32 channels each
-  localparam logic [AxiAw-1:0] RegCntOverrun  = 23'h00_0040;
-  localparam logic [AxiAw-1:0] RegCntTrunc    = 23'h00_0044;
-  localparam logic [AxiAw-1:0] RegCntLost     = 23'h00_0048;
+  localparam logic [AxiAw-1:0] RegId = 23'h00_0000;
+  localparam logic [AxiAw-1:0] RegParam0 = 23'h00_0004;
+  localparam logic [AxiAw-1:0] RegParam1 = 23'h00_0008;
+  localparam logic [AxiAw-1:0] RegCtrl = 23'h00_0010;
+  localparam logic [AxiAw-1:0] RegCmd = 23'h00_0014;
+  localparam logic [AxiAw-1:0] RegStatus = 23'h00_0018;
+  localparam logic [AxiAw-1:0] RegErr = 23'h00_001C;
+  localparam logic [AxiAw-1:0] RegIrqStatus = 23'h00_0020;
+  localparam logic [AxiAw-1:0] RegIrqEnable = 23'h00_0024;
+  localparam logic [AxiAw-1:0] RegOvrCh0 = 23'h00_0030;  // four words, 32 channels each
+  localparam logic [AxiAw-1:0] RegCntOverrun = 23'h00_0040;
+  localparam logic [AxiAw-1:0] RegCntTrunc = 23'h00_0044;
+  localparam logic [AxiAw-1:0] RegCntLost = 23'h00_0048;
   localparam logic [AxiAw-1:0] RegCntGateDrop = 23'h00_004C;
-  localparam logic [AxiAw-1:0] RegCntShots    = 23'h00_0050;
-  localparam logic [AxiAw-1:0] RegCntSweeps   = 23'h00_0054;
-  localparam logic [AxiAw-1:0] RegCntSkipped  = 23'h00_0058;
-  localparam logic [AxiAw-1:0] RegPrfPeriod   = 23'h00_0060;
-  localparam logic [AxiAw-1:0] RegWdog        = 23'h00_0064;
-  localparam logic [AxiAw-1:0] RegSweepNext   = 23'h00_0080;
+  localparam logic [AxiAw-1:0] RegCntShots = 23'h00_0050;
+  localparam logic [AxiAw-1:0] RegCntSweeps = 23'h00_0054;
+  localparam logic [AxiAw-1:0] RegCntSkipped = 23'h00_0058;
+  localparam logic [AxiAw-1:0] RegPrfPeriod = 23'h00_0060;
+  localparam logic [AxiAw-1:0] RegWdog = 23'h00_0064;
+  localparam logic [AxiAw-1:0] RegSweepNext = 23'h00_0080;
   localparam logic [AxiAw-1:0] RegSweepActive = 23'h00_0084;
-  localparam logic [AxiAw-1:0] RegStartDelay  = 23'h00_0100;
-  localparam logic [AxiAw-1:0] RegRecLen      = 23'h00_0104;
-  localparam logic [AxiAw-1:0] RegDecim       = 23'h00_0108;
-  localparam logic [AxiAw-1:0] RegMode        = 23'h00_010C;
-  localparam logic [AxiAw-1:0] RegDcShift     = 23'h00_0110;
-  localparam logic [AxiAw-1:0] RegNormShift   = 23'h00_0114;
-  localparam logic [AxiAw-1:0] RegPulseWidth  = 23'h00_0118;
-  localparam logic [AxiAw-1:0] RegFirA        = 23'h00_1000;  // 32 words
-  localparam logic [AxiAw-1:0] RegFirB        = 23'h00_1080;  // 32 words
-  localparam logic [AxiAw-1:0] RegHilbert     = 23'h00_1100;  // 8 words
-  localparam logic [AxiAw-1:0] RegTcg         = 23'h00_1200;  // 16 points of two words
-  localparam logic [AxiAw-1:0] RegGainTrim    = 23'h00_1400;  // one word per channel
-  localparam logic [AxiAw-1:0] RegSeqTable0   = 23'h00_2000;  // 256 words
-  localparam logic [AxiAw-1:0] RegSeqTable1   = 23'h00_2400;  // 256 words
-  localparam logic [AxiAw-1:0] RegLawBase     = 23'h40_0000;  // law << 14
+  localparam logic [AxiAw-1:0] RegStartDelay = 23'h00_0100;
+  localparam logic [AxiAw-1:0] RegRecLen = 23'h00_0104;
+  localparam logic [AxiAw-1:0] RegDecim = 23'h00_0108;
+  localparam logic [AxiAw-1:0] RegMode = 23'h00_010C;
+  localparam logic [AxiAw-1:0] RegDcShift = 23'h00_0110;
+  localparam logic [AxiAw-1:0] RegNormShift = 23'h00_0114;
+  localparam logic [AxiAw-1:0] RegPulseWidth = 23'h00_0118;
+  localparam logic [AxiAw-1:0] RegFirA = 23'h00_1000;  // 32 words
+  localparam logic [AxiAw-1:0] RegFirB = 23'h00_1080;  // 32 words
+  localparam logic [AxiAw-1:0] RegHilbert = 23'h00_1100;  // 8 words
+  localparam logic [AxiAw-1:0] RegTcg = 23'h00_1200;  // 16 points of two words
+  localparam logic [AxiAw-1:0] RegGainTrim = 23'h00_1400;  // one word per channel
+  localparam logic [AxiAw-1:0] RegSeqTable0 = 23'h00_2000;  // 256 words
+  localparam logic [AxiAw-1:0] RegSeqTable1 = 23'h00_2400;  // 256 words
+  localparam logic [AxiAw-1:0] RegLawBase = 23'h40_0000;  // law << 14
   localparam int unsigned LawWindowShift = 14;
   localparam logic [13:0] LawKnotOffset = 14'h0000;  // (knot * 128 + lane) * 8
   localparam logic [13:0] LawTxapOffset = 14'h2000;  // lane * 4
-  localparam logic [13:0] LawHdrOffset  = 14'h2200;  // 16 words
+  localparam logic [13:0] LawHdrOffset = 14'h2200;  // 16 words
 
   localparam logic [31:0] IdValue = 32'h4E50_4101;
 
   // ERR bits
-  localparam int unsigned ErrStrobe     = 0;
-  localparam int unsigned ErrClamp      = 1;
-  localparam int unsigned ErrTxCut      = 2;
-  localparam int unsigned ErrSkipBank   = 3;
-  localparam int unsigned ErrSkipSplit  = 4;
+  localparam int unsigned ErrStrobe = 0;
+  localparam int unsigned ErrClamp = 1;
+  localparam int unsigned ErrTxCut = 2;
+  localparam int unsigned ErrSkipBank = 3;
+  localparam int unsigned ErrSkipSplit = 4;
   localparam int unsigned ErrArmRefused = 5;
-  localparam int unsigned ErrWdog       = 6;
+  localparam int unsigned ErrWdog = 6;
   localparam int unsigned ErrStartClamp = 7;
-  localparam int unsigned ErrOverrange  = 8;
+  localparam int unsigned ErrOverrange = 8;
 
   // IRQ bits
   localparam int unsigned IrqSweepEnd = 0;
-  localparam int unsigned IrqError    = 1;
-  localparam int unsigned IrqOverrun  = 2;
-  localparam int unsigned IrqTrunc    = 3;
+  localparam int unsigned IrqError = 1;
+  localparam int unsigned IrqOverrun = 2;
+  localparam int unsigned IrqTrunc = 3;
   localparam int unsigned IrqGateDrop = 4;
-  localparam int unsigned IrqSwap     = 5;
-  localparam int unsigned IrqCommit   = 6;
+  localparam int unsigned IrqSwap = 5;
+  localparam int unsigned IrqCommit = 6;
   localparam int unsigned IrqAbortEnd = 7;
 
   // Default Hilbert coefficients q1, q3, .. q15, LSB 2^-15
