@@ -2,3 +2,6 @@
 
 // The assertion macros sample the asynchronous reset in their disable iff clause.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
+
+// Package constants are shared by every unit and each unit uses only some of them.
+lint_off -rule UNUSEDPARAM -file "*npa_pkg.sv"
