@@ -386,9 +386,10 @@ Closing     Field        Meaning
 63:48       ENTRY        sweep position of the shot
 =========== ============ =================================================
 
-The record stream has a 2,048-beat output FIFO. A data beat that finds it full
-is dropped, the record is marked truncated, and the rest of its data beats are
-dropped. The closing beat of a record is written when the record ends. If the
+The record stream has a 2,048-beat output FIFO. A data beat that finds it full,
+or that meets a waiting closing beat taking the FIFO's write port in the same
+cycle, is dropped, the record is marked truncated, and the rest of its data
+beats are dropped. The closing beat of a record is written when the record ends. If the
 FIFO is full then, it waits in a slot of its beam outside the FIFO and is
 written ahead of any data beat as soon as an entry frees. While a beam's slot is
 occupied, a record of that beam that starts is dropped whole and counted in the
@@ -477,7 +478,10 @@ the commit has applied, at most T_DRAIN cycles after it arrived.
 Abort and watchdog. ``CMD.ABORT`` or a gap of more than ``WDOG`` cycles between
 strobes while a shot is in progress ends the shot. Records of the shot that
 have started get closing beats with ABORT set (and ``tuser`` TRUNC), and gate
-results with ABORT set. A shot aborted in setup produces nothing. The abort travels down the
+results with ABORT set. The closing beat of an aborted record counts the samples of the
+data beats delivered before the abort and has OVR and CLAMP clear, and its gate
+result has zero gate fields and OVR and CLAMP clear. A shot aborted in setup
+produces nothing. The abort travels down the
 pipeline behind earlier shots, which complete normally. The block disarms and
 ``IRQ.ABORT_END`` is raised when the sequencer is idle again.
 
