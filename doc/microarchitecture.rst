@@ -66,7 +66,9 @@ Fire (seq to tx, dgen)
 
 Channel samples (chan)
   In a cycle with ``adc_strobe_i`` high, ``wall`` is the wall index W of that
-  strobe. ``ovr_strobe`` and ``ovr_ch`` are pulses in the cycle after a strobe.
+  strobe. ``ovr_strobe`` is high in the strobe cycle itself when any overrange
+  bit is set, and ``ovr_ch`` is a pulse in the cycle after a strobe. A row is
+  written in the fourth cycle after the strobe of its last sample.
   A sample is readable at most 8 cycles after its row's last strobe.
 
 Window read (dgen to chan, chan to sum)
@@ -84,7 +86,8 @@ Delay generator output (dgen to sum)
 
 Beam samples (sum to post)
   One ``beam_valid`` per slot and marker, in order, with the tag and the 22-bit
-  beam sample.
+  beam sample, 8 + ceil(log2 ``NCH``) cycles after ``dg_valid``. The delay
+  generator adds 5 cycles from the slot.
 
 Envelope items (post to gate)
   Per record: a start item (``first``, n = -R), items for n = 0 to L-1 with E
