@@ -529,7 +529,8 @@ Offset  Name             Access Fields
 
 SEQ_STATE is 0 idle, 1 setup, 2 waiting for the fire strobe, 3 acquiring,
 4 holding a trigger. Counters are 32 bits and saturate. RC means read-only,
-cleared by a write of any value. ``irq_o`` is the OR of IRQ_STATUS AND
+cleared whole by any write to its address, whatever ``wstrb`` holds. W1C bits
+clear per enabled byte. ``irq_o`` is the OR of IRQ_STATUS AND
 IRQ_ENABLE. IRQ.ERROR is set whenever an ERR bit goes from 0 to 1, and IRQ.TRUNC
 and IRQ.GATE_DROP with each increment of their counters. ``CMD.ARM`` starts the
 sweep at position 0. It is refused, with ``ERR.ARM_REFUSED``, when the active
@@ -537,8 +538,9 @@ sweep at position 0. It is refused, with ``ERR.ARM_REFUSED``, when the active
 also disarms. When ARM and DISARM are written together, DISARM wins. With
 ``CTRL.TRIG_EXT`` clear the internal timer triggers every ``PRF_PERIOD`` cycles
 from the cycle the arm takes effect. With it set, each rising edge of
-``trig_i`` is a trigger, three cycles after it is sampled. Triggers while
-disarmed are ignored. ``SEQ_LEN`` above ``NLAW`` is stored as ``NLAW``.
+``trig_i`` is a trigger: ``trig_i`` first high in cycle c gives a trigger in
+cycle c + 3. Triggers while disarmed, and triggers in the cycle an arm, disarm
+or abort command takes effect, are ignored. ``SEQ_LEN`` above ``NLAW`` is stored as ``NLAW``.
 
 Shadowed settings
 ~~~~~~~~~~~~~~~~~

@@ -55,7 +55,10 @@ Setup broadcast (seq to dgen, tx, post, gate)
   itself. ``setup_hdr_valid`` presents the decoded header of the receive law of
   beam ``setup_hdr_beam``. ``setup_txap_valid`` presents a transmit and
   apodization row, of the transmit law when ``setup_txap_tx`` is set, else of
-  the receive law of beam ``setup_txap_beam``. ``desc_valid`` pushes the record
+  the receive law of beam ``setup_txap_beam``. With t the cycle the trigger
+  is accepted, ``setup_start`` comes in cycle t + 4 after the entry check, the
+  rows and headers from t + 6, and the descriptor push in t + 64. A skipped
+  entry is back in idle in t + 4. ``desc_valid`` pushes the record
   descriptor into the two-entry queues of post and gate. All of these happen
   before the fire. ``npa_seq`` never pushes a third descriptor while two are
   held.
