@@ -29,8 +29,8 @@ TEST_TARGETS :=
 .DEFAULT_GOAL := all
 
 include tools/flow.mk
--include dv/dv.mk
--include model/model.mk
+include dv/dv.mk
+include model/model.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 
@@ -42,9 +42,11 @@ $(BUILD_DIR):
 # The synthesis view is linted too, with the macro models standing in for the macros.
 lint: lint-verilator lint-slang
 
+# In the synthesis view the assertions are gone, so signals and parameters that
+# only assertions read are unused there. The simulation view is checked for both.
 lint-verilator:
 	$(VERILATOR_LINT) -f $(RTL_F)
-	$(VERILATOR_LINT) -DSYNTHESIS $(MACRO_MODELS) -f $(RTL_F)
+	$(VERILATOR_LINT) -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -DSYNTHESIS $(MACRO_MODELS) -f $(RTL_F)
 
 lint-slang:
 	$(SLANG_LINT) -f $(RTL_F)

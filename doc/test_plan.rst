@@ -38,8 +38,8 @@ virtual interface, so the same sources run in the simulator and in Verilator.
   beat, and for a truncated record compares the delivered prefix and COUNT.
   The gate scoreboard assembles eight-beat results per beam, skips results
   dropped at a full gate FIFO by matching ENTRY and LAW in beat 0, and compares
-  every beat. TRUNC of a gate result is checked against what happened to its
-  record.
+  every beat. TRUNC in beat 0 of a gate result is checked against whether its
+  record lost data beats.
 - Every test has a cycle budget, and exceeding it is fatal. At the end the
   streams are drained and every counter is compared with the scoreboards:
   records delivered, truncated and lost, gate results delivered and dropped,
@@ -96,6 +96,17 @@ Test                What it does
                     ``CNT_TRUNC`` cleared by a write), and a gate stream stall
                     over a whole sweep (dropped results, sweep end still
                     signalled)
+``t_abort``         ``CMD.ABORT`` in mid-record, then the strobe watchdog in
+                    mid-record (records closed with ABORT, zero gate fields,
+                    ``IRQ.ABORT_END``, block disarmed), then a clean sweep
+``t_skip``          entries with split banks and with a bank that the sweep
+                    does not allow, a skipped last entry that still ends the
+                    sweep, ``CNT_SKIPPED`` and the skip flags
+``t_trig_ext``      external trigger edges: one while disarmed (ignored), the
+                    trigger-to-fire latency, one during a shot (overrun), and a
+                    transmit law whose late pulses are cut at ``TX_WINDOW``
+``t_strobe_err``    two strobes one cycle apart while idle set ``ERR.STROBE``
+                    and ``IRQ.ERROR``, and the following sweep is correct
 =================== ===========================================================
 
 Coverage of the specification
@@ -120,7 +131,7 @@ and sequence tables
 fire on the first strobe after T_SETUP, ``trig_o`` T_TX       every sweep test
 later and high for 16 cycles
 per-channel fire pulse, ``TX_EN``, ``PULSE_WIDTH``            every sweep test
-pulse cut at ``TX_WINDOW``, ``ERR.TX_CUT``                    not yet covered
+pulse cut at ``TX_WINDOW``, ``ERR.TX_CUT``                    ``t_trig_ext``
 busy time and ``T_PRF_MIN`` at the worst strobe phase         ``t_overrun``
 ============================================================= ==========================================
 
@@ -157,7 +168,7 @@ decimation 1, 2, 3, 7 and 16, zero-padded last beat           ``t_decim_env``, `
                                                               ``t_random_init``
 gates A to D, follow mode, disabled gate, peak, fit,          every sweep test
 crossing and gate A maxima
-gate fields of an aborted record                              not yet covered
+gate fields of an aborted record                              ``t_abort``
 gate posting within 256 cycles                                not yet covered
 ============================================================= ==========================================
 
@@ -190,14 +201,15 @@ law memory and table writes refused while in use, allowed in  ``t_regs``, ``t_sw
 the idle bank and table
 settings shadow, read back and commit                         ``t_regs``, ``t_decim_env``
 commit while a trigger is held, ``T_DRAIN``                   not yet covered
-skipped entries, ``ERR.SKIP_BANK``, ``ERR.SKIP_SPLIT``,       not yet covered
-``CNT_SKIPPED``
+skipped entries, ``ERR.SKIP_BANK``, ``ERR.SKIP_SPLIT``,       ``t_skip``
+``CNT_SKIPPED``, end marker of a skipped last entry
 law numbers taken modulo ``NLAW``                             not yet covered
-``CMD.ABORT``, strobe watchdog, ``IRQ.ABORT_END``             not yet covered
-external trigger (``CTRL.TRIG_EXT``)                          not yet covered
+``CMD.ABORT``, strobe watchdog, ``IRQ.ABORT_END``             ``t_abort``
+external trigger (``CTRL.TRIG_EXT``), edge while disarmed     ``t_trig_ext``
 disarm in mid-sweep, ARM while a disarm finishes              not yet covered
 ARM refused, ARM with DISARM                                  ``t_regs``
-strobe too soon, ``ERR.STROBE``                               not yet covered
+strobe too soon while idle, ``ERR.STROBE``                    ``t_strobe_err``
+strobe too soon during a shot                                 not yet covered
 overrange bits, ``OVR_CH``, ``ERR.OVERRANGE``, record OVR     ``t_regs``, ``t_reset_traffic``,
                                                               ``t_sweep_int``
 reset values, RO, WO, RW with WSTRB, clamps, W1C, RC          ``t_regs``
@@ -239,3 +251,8 @@ have skipped it.
   results than the gate FIFO holds.
 - ``t_reset_traffic``: the first-cycle write is taken in that cycle, and only
   the overrange bit of the first-cycle strobe is set.
+- ``t_abort``: ``NBEAM`` records closed with ABORT after the command and as
+  many again after the watchdog.
+- ``t_skip``: the shots use entries 0, 2, 0 and 2 exactly.
+- ``t_trig_ext``: no shot from the edge while disarmed, one overrun, and
+  ``ERR.TX_CUT`` set.
