@@ -183,7 +183,7 @@ module npa_chan
                    DLY_DEPTH >= 256 && DLY_DEPTH <= 4096 && (DLY_DEPTH & (DLY_DEPTH - 1)) == 0)
   `NPA_ASSERT_INIT(read_latency_a, ChanRdLat == 2)
   `NPA_ASSERT(one_sample_per_strobe_a, pack_valid_q |-> staged_q == pack_wall_q[1:0])
-  `NPA_ASSERT(strobe_reaches_row_a, adc_strobe_i |-> ##4 pack_valid_q)
+  `NPA_ASSERT(strobe_reaches_row_a, adc_strobe_i && rst_ni |-> ##4 pack_valid_q)
   `NPA_ASSERT(window_latency_a, win_valid_o == $past(rd_valid_i, ChanRdLat))
   `NPA_ASSERT(window_known_a, win_valid_o |-> !$isunknown(win_o))
   `NPA_ASSERT(ovr_strobe_only_a, ovr_strobe_o |-> adc_strobe_i)

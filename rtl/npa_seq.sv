@@ -315,6 +315,8 @@ module npa_seq
         abort_mark_d = 1'b1;
       end
       ev_wdog_d      = wdog_hit;
+      armed_d        = 1'b0;
+      arm_pending_d  = 1'b0;
       desc_pushed_d  = 1'b0;
       state_d        = SeqIdle;
       ev_abort_end_d = 1'b1;
