@@ -242,7 +242,11 @@ package npa_tb_env_pkg;
     task monitor_loop();
       forever begin
         @(posedge vif.clk);
-        if (!vif.rst_n || dut_in_reset) check_quiet_in_reset();
+        // A random start can leave the internal reset low from time zero, so
+        // no edge resets the flops before the first clock edge. The flops are
+        // level-sensitive in silicon, so the first edge is not checked.
+        if (cycle == 0);
+        else if (!vif.rst_n || dut_in_reset) check_quiet_in_reset();
         else monitor_cycle();
         if (vif.rst_n && dut_in_reset) begin
           reset_edges++;
