@@ -10,6 +10,10 @@ TB_RTL_SOURCES    = $(filter %.sv,$(shell cat $(RTL_F)))
 TB_TESTS         := t_regs t_sweep_int t_decim_env t_reset_traffic t_random_init t_overrun t_stall \
                     t_abort t_skip t_trig_ext t_strobe_err
 TB_SIMS          ?= sim verilator
+TB_INCLUDES      := dv/tb/npa_tb_tests_sweep.svh dv/tb/npa_tb_tests_echo.svh
+
+include dv/tb/tests_sweep.mk
+include dv/tb/tests_echo.mk
 TB_TIME_LIMIT    ?= 1200
 
 # Fixed seed of each test
@@ -53,10 +57,10 @@ $(TB_BUILD):
 	mkdir -p $@
 
 $(TB_F): dv/dv.mk $(RTL_F) | $(TB_BUILD)
-	printf '%s\n' "-f $(RTL_F)" $(TB_SOURCES) > $@
+	printf '%s\n' "-f $(RTL_F)" "+incdir+dv/tb" $(TB_SOURCES) > $@
 
 # A failed build leaves no binary, so every test of that simulator reports FAIL.
-$(TB_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_MODEL_SOURCES) $(TB_MODEL_HEADERS) $(TB_RTL_SOURCES)
+$(TB_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(TB_MODEL_SOURCES) $(TB_MODEL_HEADERS) $(TB_RTL_SOURCES)
 	@mkdir -p $(TB_VL_DIR)
 	@rm -f $@
 	@verilator $(TB_VL_FLAGS) --top-module $(TB_TOP) $(TOP_PARAMS) -f $(TB_F) $(TB_MODEL_SOURCES) \

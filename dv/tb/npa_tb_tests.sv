@@ -26,6 +26,8 @@ package npa_tb_tests_pkg;
     endfunction
 
     task run();
+      bit found;
+      found = 1'b1;
       case (test_name)
         "t_regs": t_regs();
         "t_sweep_int": t_sweep_int();
@@ -38,10 +40,17 @@ package npa_tb_tests_pkg;
         "t_skip": t_skip();
         "t_trig_ext": t_trig_ext();
         "t_strobe_err": t_strobe_err();
-        default: $fatal(1, "[tb] unknown test %s", test_name);
+        default: found = 1'b0;
       endcase
+      if (!found) run_sweep_test(test_name, found);
+      if (!found) run_echo_test(test_name, found);
+      if (!found) $fatal(1, "[tb] unknown test %s", test_name);
       finish_test();
     endtask
+
+`include "npa_tb_tests_sweep.svh"
+`include "npa_tb_tests_echo.svh"
+
 
     // Register reset values, access types, clamps, W1C, SLVERR and ordering.
     task t_regs();

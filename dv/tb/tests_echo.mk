@@ -1,0 +1,1 @@
+# Echo processing and gate tests: name and fixed seed

@@ -1,0 +1,1 @@
+# Sweep, swap, commit and error tests: name and fixed seed
