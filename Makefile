@@ -31,6 +31,8 @@ TEST_TARGETS :=
 include tools/flow.mk
 include dv/dv.mk
 include model/model.mk
+include dv/unit/unit.mk
+include dv/mutants/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 

@@ -95,3 +95,8 @@ tb-test: $(TB_RESULTS)
 	failed=$$(cat $(TB_RESULTS) | grep -vc '^PASS'); \
 	echo "tb: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# Compile only, for the mutant runs: a mutant that does not compile is no kill.
+.PHONY: sim-elab
+sim-elab: $(TB_F)
+	$(call SIM_ELAB,$(TB_F),$(TB_TOP),$(foreach name,$(TOP_PARAM_NAMES),$(call SIM_PARAM,$(name)=$($(name)))))

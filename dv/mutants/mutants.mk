@@ -1,0 +1,4 @@
+# MUTANTS
+.PHONY: mutants
+mutants:
+	dv/mutants/run.sh
