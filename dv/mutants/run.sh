@@ -1,0 +1,92 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the design and runs its test.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+out=build/mutants
+config="NCH=16 NBEAM=1 CLK_PER_SAMPLE=2 ADC_W=14 DLY_DEPTH=1024 NLAW=256"
+config_dir=n16_b1_c2_a14_d1024_l256
+jobs="${MUTANT_JOBS:-$(nproc)}"
+limit="${MUTANT_TIME_LIMIT:-900}"
+
+mkdir -p "$out"
+rm -f "$out"/*.status
+
+# ONE MUTANT
+run_one() {
+  local id="$1" file="$2" line="$3" old="$4" new="$5" test="$6"
+  local dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$dir"
+
+  local current
+  current=$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then
+    echo "gone" > "$out/$id.status"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$dir/$file" | sed 's/[^[:space:]].*//')
+  OLD="$old" NEW="$indent$new" LINE="$line" python3 - "$dir/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split('\n')
+index = int(os.environ['LINE']) - 1
+assert lines[index].strip() == os.environ['OLD'].strip()
+lines[index] = os.environ['NEW']
+open(path, 'w').write('\n'.join(lines))
+PY
+
+  if ! (cd "$dir" && timeout "$limit" make --no-print-directory $config sim-elab > "$dir/elab.log" 2>&1); then
+    echo "nobuild" > "$out/$id.status"
+    return
+  fi
+  local result="$dir/build/$config_dir/tb/sim/$test.result"
+  if ! (cd "$dir" && timeout "$limit" make --no-print-directory $config "build/$config_dir/tb/sim/$test.result" > "$dir/run.log" 2>&1); then
+    if [ ! -f "$result" ]; then
+      echo "timeout" > "$out/$id.status"
+      return
+    fi
+  fi
+  if grep -q '^PASS' "$result"; then
+    echo "survived" > "$out/$id.status"
+  else
+    echo "killed" > "$out/$id.status"
+  fi
+}
+export -f run_one
+export out config config_dir limit
+
+# ALL MUTANTS
+grep -v '^#' "$table" | tail -n +2 | grep -v '^$' |
+  while IFS=$'\t' read -r id class file line old new test; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+
+# SUMMARY
+killed=0
+survived=0
+waived=0
+other=0
+printf 'id\tstatus\n' > "$out/results.tsv"
+for status_file in "$out"/*.status; do
+  id=$(basename "$status_file" .status)
+  status=$(cat "$status_file")
+  if [ "$status" = survived ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
+    status=waived
+  fi
+  printf '%s\t%s\n' "$id" "$status" >> "$out/results.tsv"
+  case "$status" in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    *) other=$((other + 1)) ;;
+  esac
+done
+cat "$out/results.tsv"
+echo "mutants: $killed killed, $survived survived, $waived waived, $other did not run"
+echo "$killed passed, $((survived + other)) failed"
+[ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
