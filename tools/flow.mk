@@ -39,10 +39,15 @@ SYNTH_MACRO_LIBS = $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fak
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # $(call SYNTH,top,file list,netlist,options)
-# The macro libraries come last because the first library sets the time unit.
-# Without an SDC the clock period applies to every path and the ports get a fifth of it.
-SYNTH = gatesyn --top $(1) \
-  $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
-  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
-  $(if $(wildcard $(SYNTH_SDC)),--sdc $(SYNTH_SDC),--period $(CLOCK_PERIOD_PS)) \
-  --same-polarity --threads $(NPROC) -o $(3) -f $(2) $(4)
+# Runs tools/synth.tcl, which writes the reports into a folder named synth beside
+# the netlist, then tabulates them. The options are -GNAME=VALUE words. A run
+# fails without the constraints, and on any constraint line that synthesis
+# could not apply.
+SYNTH_REPORT_DIR = $(dir $(1))synth
+SYNTH = mkdir -p $(call SYNTH_REPORT_DIR,$(3)) \
+  && gatesyn --run-record $(call SYNTH_REPORT_DIR,$(3))/run.json tools/synth.tcl \
+  -top $(1) -f $(2) -sdc $(SYNTH_SDC) -o $(3) -reports $(call SYNTH_REPORT_DIR,$(3)) \
+  $(addprefix -lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+  $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
+  -threads $(NPROC) $(4) \
+  && python3 syn/report.py $(call SYNTH_REPORT_DIR,$(3))
