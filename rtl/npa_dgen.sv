@@ -281,7 +281,6 @@ module npa_dgen
   // STAGE 2: ACCUMULATE
   logic                    st2_valid_q;
   logic                    st2_data_q;
-  logic                    st2_load_q;
   slot_tag_t               st2_tag_q;
   logic        [     11:0] st2_half_q;
   logic        [     11:0] st2_center_q;
@@ -302,7 +301,6 @@ module npa_dgen
 
   always_ff @(posedge clk_i) begin
     if (st1_valid_q) begin
-      st2_load_q   <= st1_load_q;
       st2_tag_q    <= st1_tag_q;
       st2_half_q   <= st1_half;
       st2_center_q <= st1_aperture.center;
@@ -390,34 +388,34 @@ module npa_dgen
         .DLY_DEPTH(DLY_DEPTH),
         .LANE     (lane)
     ) u_lane (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .apod_we_i     (apod_we),
-        .apod_beam_i   (setup_txap_beam_i[BeamIdxW-1:0]),
-        .apod_i        (lane_txap.apod),
-        .fire_i        (fire_i),
-        .knot_we_i     (capture_valid_q[LawRdLat-1]),
-        .knot_beam_i   (capture_beam_q[LawRdLat-1]),
-        .knot_i        (knot_t'(knot_rd_data_i[lane])),
-        .acc_valid_i   (st2_data_q),
-        .acc_beam_i    (st2_tag_q.beam[BeamIdxW-1:0]),
-        .acc_first_i   (st2_tag_q.first),
-        .acc_load_i    (st2_load_q),
-        .round_valid_i (st3_data_q),
-        .taper_enable_i(st3_enable_q),
-        .taper_center_i(st3_center_q),
-        .taper_half_i  (st3_half_q),
-        .taper_shift_i (st3_shift_q),
-        .addr_valid_i  (st4_valid_q),
-        .addr_data_i   (st4_data_q),
-        .addr_beam_i   (st4_tag_q.beam[BeamIdxW-1:0]),
-        .addr_base_i   (st4_base_q),
-        .addr_wall_i   (st4_wall_q),
-        .clamp_o       (lane_clamp[lane]),
-        .rd_addr_o     (rd_addr_o[lane]),
-        .rd_zero_o     (rd_zero_o[lane]),
-        .phase_o       (dg_phase_o[lane]),
-        .weight_o      (dg_weight_o[lane])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .apod_we_i       (apod_we),
+        .apod_beam_i     (setup_txap_beam_i[BeamIdxW-1:0]),
+        .apod_i          (lane_txap.apod),
+        .fire_i          (fire_i),
+        .knot_we_i       (capture_valid_q[LawRdLat-1]),
+        .knot_beam_i     (capture_beam_q[LawRdLat-1]),
+        .knot_i          (knot_t'(knot_rd_data_i[lane])),
+        .acc_next_valid_i(st1_data_q),
+        .acc_next_beam_i (st1_beam),
+        .acc_next_first_i(st1_tag_q.first),
+        .acc_next_load_i (st1_load_q),
+        .round_valid_i   (st3_data_q),
+        .taper_enable_i  (st3_enable_q),
+        .taper_center_i  (st3_center_q),
+        .taper_half_i    (st3_half_q),
+        .taper_shift_i   (st3_shift_q),
+        .addr_valid_i    (st4_valid_q),
+        .addr_data_i     (st4_data_q),
+        .addr_beam_i     (st4_tag_q.beam[BeamIdxW-1:0]),
+        .addr_base_i     (st4_base_q),
+        .addr_wall_i     (st4_wall_q),
+        .clamp_o         (lane_clamp[lane]),
+        .rd_addr_o       (rd_addr_o[lane]),
+        .rd_zero_o       (rd_zero_o[lane]),
+        .phase_o         (dg_phase_o[lane]),
+        .weight_o        (dg_weight_o[lane])
     );
   end
 

@@ -24,11 +24,11 @@ module npa_dgen_lane
     input logic  [BeamIdxW-1:0] knot_beam_i,
     input knot_t                knot_i,
 
-    // ACCUMULATE STAGE
-    input logic                acc_valid_i,
-    input logic [BeamIdxW-1:0] acc_beam_i,
-    input logic                acc_first_i,
-    input logic                acc_load_i,
+    // ACCUMULATE STAGE, ONE CYCLE AHEAD
+    input logic                acc_next_valid_i,
+    input logic [BeamIdxW-1:0] acc_next_beam_i,
+    input logic                acc_next_first_i,
+    input logic                acc_next_load_i,
 
     // ROUND AND TAPER STAGE
     input logic        round_valid_i,
@@ -87,11 +87,39 @@ module npa_dgen_lane
     end
   end
 
+  // ACCUMULATE SELECT
+  // Every lane registers its own one-hot copy of the stage controls, because one shared copy
+  // fanned out to some ten thousand mux inputs. The keep attribute stops synthesis from merging
+  // the copies.
+  (* keep *)logic [NBEAM-1:0] hold_sel_q;  // delay_q of that beam
+  (* keep *)logic [NBEAM-1:0] knot_sel_q;  // knot_next_q of that beam, D_k only
+  (* keep *)logic [NBEAM-1:0] slope_sel_q;  // knot_next_q of that beam, slope and increment
+  (* keep *)logic             acc_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_sel_q  <= '0;
+      knot_sel_q  <= '0;
+      slope_sel_q <= '0;
+      acc_valid_q <= 1'b0;
+    end else begin
+      acc_valid_q <= acc_next_valid_i;
+      for (int beam = 0; beam < NBEAM; beam++) begin
+        hold_sel_q[beam] <= acc_next_valid_i && 32'(acc_next_beam_i) == beam
+            && !acc_next_first_i && !acc_next_load_i;
+        knot_sel_q[beam] <= acc_next_valid_i && 32'(acc_next_beam_i) == beam
+            && (acc_next_first_i || acc_next_load_i);
+        slope_sel_q[beam] <= acc_next_valid_i && 32'(acc_next_beam_i) == beam
+            && !acc_next_first_i && acc_next_load_i;
+      end
+    end
+  end
+
   // SEGMENT ACCUMULATORS
+  // The first slot of a record takes D_0 with zero slope and increment, which holds d until P_0.
   logic signed [DelayW-1:0] delay_q       [NBEAM];
   logic signed [SlopeW-1:0] slope_q       [NBEAM];
   logic signed [  IncW-1:0] slope_inc_q   [NBEAM];
-  knot_t                    knot_used;
   logic signed [DelayW-1:0] delay_cur;
   logic signed [SlopeW-1:0] slope_cur;
   logic signed [  IncW-1:0] slope_inc_cur;
@@ -99,22 +127,17 @@ module npa_dgen_lane
   logic signed [SlopeW-1:0] slope_sum;
   logic signed [RoundW-1:0] round_q;
 
-  assign knot_used = knot_next_q[acc_beam_i];
-
-  // The first slot of a record takes D_0 with zero slope and increment, which holds d until P_0.
   always_comb begin
-    if (acc_first_i) begin
-      delay_cur     = DelayW'({knot_used.delay, 25'd0});
-      slope_cur     = '0;
-      slope_inc_cur = '0;
-    end else if (acc_load_i) begin
-      delay_cur     = DelayW'({knot_used.delay, 25'd0});
-      slope_cur     = SlopeW'($signed({knot_used.slope, 12'd0}));
-      slope_inc_cur = knot_used.slope_inc;
-    end else begin
-      delay_cur     = delay_q[acc_beam_i];
-      slope_cur     = slope_q[acc_beam_i];
-      slope_inc_cur = slope_inc_q[acc_beam_i];
+    delay_cur     = '0;
+    slope_cur     = '0;
+    slope_inc_cur = '0;
+    for (int beam = 0; beam < NBEAM; beam++) begin
+      delay_cur = delay_cur | ({DelayW{hold_sel_q[beam]}} & delay_q[beam])
+          | ({DelayW{knot_sel_q[beam]}} & DelayW'({knot_next_q[beam].delay, 25'd0}));
+      slope_cur = slope_cur | ({SlopeW{hold_sel_q[beam]}} & slope_q[beam])
+          | ({SlopeW{slope_sel_q[beam]}} & SlopeW'($signed({knot_next_q[beam].slope, 12'd0})));
+      slope_inc_cur = slope_inc_cur | ({IncW{hold_sel_q[beam]}} & slope_inc_q[beam])
+          | ({IncW{slope_sel_q[beam]}} & knot_next_q[beam].slope_inc);
     end
   end
 
@@ -122,11 +145,15 @@ module npa_dgen_lane
   assign slope_sum = slope_cur + SlopeW'(slope_inc_cur);
 
   always_ff @(posedge clk_i) begin
-    if (acc_valid_i) begin
-      delay_q[acc_beam_i]     <= delay_sum;
-      slope_q[acc_beam_i]     <= slope_sum;
-      slope_inc_q[acc_beam_i] <= slope_inc_cur;
-      round_q                 <= delay_cur[DelayW-1-:RoundW];
+    for (int beam = 0; beam < NBEAM; beam++) begin
+      if (hold_sel_q[beam] || knot_sel_q[beam]) begin
+        delay_q[beam]     <= delay_sum;
+        slope_q[beam]     <= slope_sum;
+        slope_inc_q[beam] <= slope_inc_cur;
+      end
+    end
+    if (acc_valid_q) begin
+      round_q <= delay_cur[DelayW-1-:RoundW];
     end
   end
 
@@ -249,6 +276,8 @@ module npa_dgen_lane
   `NPA_ASSERT(taper_range_a, round_valid_i |=> taper_cut_q <= TaperFull)
   `NPA_ASSERT(weight_bound_a,
               addr_valid_i && addr_data_i |-> !weight_full[20] && weight_full[19:10] <= apod)
+  `NPA_ASSERT(acc_select_a, $onehot0(hold_sel_q | knot_sel_q)
+              && (slope_sel_q & ~knot_sel_q) == '0 && (acc_valid_q == |(hold_sel_q | knot_sel_q)))
   `NPA_ASSERT_KNOWN(clamp_known_a, clamp_q)
   `NPA_COVER(clamp_low_c, round_valid_i && below_zero)
   `NPA_COVER(clamp_high_c, round_valid_i && above_max)
