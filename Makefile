@@ -64,7 +64,7 @@ test: $(TEST_TARGETS)
 synth: | $(BUILD_DIR)
 	$(call SYNTH,$(TOP),$(RTL_F),$(BUILD_DIR)/$(TOP)_synth.v,$(TOP_PARAMS)) \
 	  > $(BUILD_DIR)/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth.log; exit 1; }
-	@tail -n 5 $(BUILD_DIR)/synth.log
+	@cat $(BUILD_DIR)/synth/summary.txt
 
 clean:
 	rm -rf build
