@@ -32,6 +32,7 @@ include tools/flow.mk
 include dv/dv.mk
 include model/model.mk
 include dv/unit/unit.mk
+include dv/harness/harness.mk
 include dv/mutants/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
