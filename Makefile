@@ -33,6 +33,7 @@ include dv/dv.mk
 include model/model.mk
 include dv/unit/unit.mk
 include dv/harness/harness.mk
+include dv/scipy/scipy.mk
 include dv/mutants/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean

@@ -302,6 +302,19 @@ output sample k covers record samples kD to min(kD + D, L) - 1 and holds the
 largest envelope sample, or in RF mode the sample of largest magnitude, with
 ties going to the earliest. Both compare the 16-bit output samples. A record has K = ceil(L / D) output samples.
 
+Accuracy against a floating-point reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We compare the chain with ``scipy.signal.correlate`` of b[n] with the
+programmed 64-tap response, and the magnitude of ``scipy.signal.hilbert`` of
+that result, in double precision, over the record less 64 samples at either
+end. The RF output differs by at most 0.35 LSB RMS of the 16-bit output. With
+the reset Hilbert coefficients the envelope error is at least 55 dB below the
+envelope peak (RMS) for Gaussian echoes of 8 to 16 MHz at 96 MSPS with sigma 4
+to 8 samples, and at least 36 dB below for a 2 to 8 MHz chirp of 64 samples
+after its matched filter. Below about 8 MHz the 31-tap Hilbert FIR is too short
+for an accurate envelope, which is listed as a known issue.
+
 Gates
 -----
 
@@ -313,7 +326,8 @@ min(65535, (e + 32) >> 6).
 
 Window. A gate covers record samples start .. start + length - 1, clipped to
 0 .. L-1. A following gate starts at n_A + start instead, where n_A is gate A's
-first crossing sample. A following gate does not open if gate A is disabled or
+first crossing sample. Window bounds are computed without a 16-bit wrap, so a
+window that would start past L-1 never opens. A following gate does not open if gate A is disabled or
 never crosses. A gate with an empty window does not open.
 
 Peak. The peak index p is the first sample of the window with the largest E.
