@@ -30,6 +30,7 @@ TEST_TARGETS :=
 
 include tools/flow.mk
 include dv/dv.mk
+include dv/coverage/coverage.mk
 include model/model.mk
 include dv/unit/unit.mk
 include dv/harness/harness.mk

@@ -1,0 +1,193 @@
+Coverage
+========
+
+We measure line and branch coverage of the RTL with Verilator on the top-level
+testbench. ``make coverage`` builds the testbench a second time with line and
+user coverage counters, runs every test of ``TB_TESTS`` on its fixed seed,
+merges the data of the tests that passed and writes a summary. The build takes
+the parameters of the make call, as ``make test`` does. On 8 cores the run
+takes about six minutes, of which the build is a minute and a half and the
+longest test (``t_throughput``) about four.
+
+The results are placed in ``build/<config>/coverage/``:
+
+- ``summary.txt`` holds the figures per file, the exclusions in use, every
+  cover property with its count and every point that was never reached.
+- ``annotated/`` holds each source with the count of every point beside its
+  line.
+- ``run/`` holds the log and the data of each test, and ``merged.dat`` the
+  merged data.
+
+Counting
+--------
+
+Only the sources listed in ``rtl/npa.f`` are measured. The testbench, the
+model and the DPI layer are left out. Verilator places two kinds of points in
+procedural code, and we report them separately:
+
+- A line point stands for a block of statements that run together, for each
+  case item and for each arm of an if-else-if chain.
+- A branch point stands for each arm of an ``if`` that has an ``else``, written
+  or implied, and for each arm of a ``?:``.
+
+Continuous assignments carry no point apart from their ``?:`` arms. Most of
+the datapath is therefore checked by the bit-exact comparison with the model
+rather than by these figures.
+
+Verilator keeps one counter per parameterization of a module rather than one
+per instance. We merge all counters of one source position, and a point counts
+as reached when any instance reached it. Each ``NPA_COVER`` property counts once
+in the same way, however many instances carry it.
+
+The run fails when any of the following holds:
+
+- a test fails (its data is dropped, and the other tests are still merged and
+  summarized),
+- line or branch coverage of the whole RTL is below 90%,
+- a cover property was never reached,
+- an exclusion matches no point, or a line of the exclusion file or of the
+  coverage data cannot be read,
+- a source changed after the coverage build started, which would shift the
+  line numbers.
+
+The cover points listed in the test plan are checked inside their own tests,
+so they have been reached whenever every test passes.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` gives every exclusion with its reason. An entry
+names its files and a pattern of source text rather than a line number, so it
+follows the code through edits. A line entry drops the points that start on a
+matching line. A region entry drops every point from a matching ```ifndef`` or
+``function`` line to its ```else``, ```endif`` or ``endfunction``. The default
+build excludes 61 points:
+
+================================================================= ======
+Group                                                             Points
+================================================================= ======
+checkers and models under ```ifndef SYNTHESIS``                       16
+macro shape functions of the RAM wrappers, adder tree level count     31
+flush arms of the FIFO, whose instances all tie ``flush_i`` low        5
+build constants (``WindowStage`` loop, ``NBEAM == 1``)                 3
+default arms of states that use every code of their width              2
+saturation of the 32-bit strobe gap and the 16-bit LOST count          4
+================================================================= ======
+
+Measured figures
+----------------
+
+The figures were measured on the default build (``NCH=64 NBEAM=4
+CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 NLAW=256``) with all 32 tests of
+``TB_TESTS`` passing. Both totals are above the 90% bar, but 9 of the 45 cover
+properties were never reached, so ``make coverage`` still fails.
+
+=========================== ================= =================
+File                        Lines             Branches
+=========================== ================= =================
+``lib/npa_ram_1r1w.sv``     4/4 (100%)        4/4 (100%)
+``lib/npa_ram_1rw.sv``      4/4 (100%)        4/4 (100%)
+``lib/npa_fifo.sv``         10/10 (100%)      32/32 (100%)
+``lib/npa_sync.sv``         3/3 (100%)        2/2 (100%)
+``lib/npa_reset_sync.sv``   1/1 (100%)        2/2 (100%)
+``npa_regs_axi.sv``         8/8 (100%)        24/24 (100%)
+``npa_lawmem.sv``           23/23 (100%)      40/40 (100%)
+``npa_regs.sv``             104/104 (100%)    42/42 (100%)
+``npa_seq.sv``              40/41 (97.6%)     65/66 (98.5%)
+``npa_tx.sv``               9/9 (100%)        8/8 (100%)
+``npa_chan_lane.sv``        18/18 (100%)      26/26 (100%)
+``npa_chan.sv``             19/19 (100%)      18/18 (100%)
+``npa_dgen_lane.sv``        22/24 (91.7%)     24/24 (100%)
+``npa_dgen.sv``             45/45 (100%)      51/52 (98.1%)
+``npa_sum_lane.sv``         8/8 (100%)        none
+``npa_adder_tree.sv``       3/3 (100%)        none
+``npa_sum.sv``              18/18 (100%)      4/4 (100%)
+``npa_post_fir.sv``         23/24 (95.8%)     16/16 (100%)
+``npa_post_hilbert.sv``     26/26 (100%)      20/20 (100%)
+``npa_isqrt.sv``            5/5 (100%)        8/8 (100%)
+``npa_post_tcg.sv``         30/32 (93.8%)     37/38 (97.4%)
+``npa_post_out.sv``         32/32 (100%)      74/74 (100%)
+``npa_post.sv``             12/12 (100%)      24/24 (100%)
+``npa_gate_div.sv``         6/6 (100%)        8/8 (100%)
+``npa_gate_unit.sv``        18/18 (100%)      60/60 (100%)
+``npa_gate.sv``             39/39 (100%)      47/48 (97.9%)
+``npa_top.sv``              12/12 (100%)      none
+**Total**                   542/548 (98.9%)   640/644 (99.4%)
+=========================== ================= =================
+
+The two packages carry no points.
+
+Seven of the reached points were reached only in ``t_random_init``, where the
+logic evaluates a random start state before reset, and count for little. They
+are the default arms of the sequencer and AXI states, the positive saturation
+of the FIR and of the RF output after TCG, the envelope clip before TCG, the
+far side of the taper edge in ``npa_dgen_lane`` and a ``taper_log2`` of 6 or
+more in ``npa_dgen``. Without them the totals would be 98.2% and 98.9%.
+
+Holes
+-----
+
+The points below were never reached, and the last column gives the stimulus
+that would reach them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - File
+     - Point
+     - Stimulus
+   * - ``npa_dgen.sv``
+     - ``st1_half`` below ``half_max``
+     - a receive law whose aperture starts below its maximum and grows with
+       depth
+   * - ``npa_dgen_lane.sv``
+     - partial and full taper cut (``taper_edge_c``)
+     - the same law with the taper enabled, so that elements lie inside and
+       beyond the tapered edge
+   * - ``npa_gate.sv``
+     - ``amp16`` clip to all ones
+     - an envelope peak within 32 LSB of full scale inside a gate
+   * - ``npa_post_fir.sv``
+     - negative saturation
+     - programmed FIR coefficients with gain above one and a negative
+       full-scale echo
+   * - ``npa_post_tcg.sv``
+     - gain above its maximum (``tcg_saturate_high_c``)
+     - a TCG slope that carries the gain past its maximum
+   * - ``npa_post_tcg.sv``
+     - envelope clip and RF negative clip after TCG
+     - a high TCG gain on a strong echo, once with envelope output and once
+       with RF output
+   * - ``npa_seq.sv``
+     - armed sweep stopped by an empty table
+     - a swap to a sweep table with ``SEQ_LEN`` of zero while the block is
+       armed
+   * - ``npa_seq.sv``
+     - ``CMD.DISARM`` in the hold state
+     - a trigger held by a commit, then a disarm before the commit applies
+
+The other cover properties that were never reached need these stimuli:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover property
+     - Stimulus
+   * - ``knot_adjacent_c``, ``knot_last_c``
+     - receive laws whose depth knots fall inside the record up to knot 7,
+       with two beams crossing knots in adjacent slots
+   * - ``c_full_quot``
+     - none as written, because in the step that the property samples the top
+       quotient bit still holds the zero loaded at the start
+   * - ``swap_waits_access_c``
+     - a law memory access in progress when a pending swap reaches the sweep
+       boundary
+   * - ``counter_clear_and_inc_c``
+     - a clearing write to a counter in the cycle in which it counts
+   * - ``write_then_read_c``
+     - an AXI write address taken without its data while a read address
+       waits
+   * - ``early_strobe_c``
+     - a strobe too soon during a shot
