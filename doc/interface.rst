@@ -354,7 +354,7 @@ Otherwise, with e0 = E[n-1] and e1 = E[n],
 
    crossing = 16 (n - 1) + floor(16 (64 T - e0) / (e1 - e0))
 
-in 1/16 sample. A gate with no crossing has its crossed bit clear and a
+in 1/16 sample. The quotient lies in 0..16, and it is 16 when E[n] = 64 T. A gate with no crossing has its crossed bit clear and a
 crossing of 0.
 
 Maxima. Gate A also keeps the four largest local maxima of E inside its window

@@ -98,6 +98,8 @@ Envelope items (post to gate)
   ``env_trunc``. An abort marker follows the closing of the aborted shot's
   records. A sweep-end marker is forwarded as it came. The gate pops its
   descriptor after the end item of beam ``NBEAM`` - 1 or on an abort marker.
+  Records closed by an abort get no end item. The abort marker closes them
+  at the gates.
 
 Idle (post, gate to regs)
   ``idle`` is high when the unit holds no descriptor, no record in flight and

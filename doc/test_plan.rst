@@ -107,7 +107,117 @@ Test                What it does
                     transmit law whose late pulses are cut at ``TX_WINDOW``
 ``t_strobe_err``    two strobes one cycle apart while idle set ``ERR.STROBE``
                     and ``IRQ.ERROR``, and the following sweep is correct
+``t_gates_edges``   twelve gate cases, one per shot, with zero Hilbert
+                    coefficients so that the envelope is exactly ``|I|``:
+                    windows from sample 0 and to L-1, longer than the record,
+                    past it and past 16 bits, a gate that never crosses,
+                    followers of a crossed, an uncrossed and a disabled gate A
+                    with start offsets 0 and above, seven maxima with ties,
+                    flat tops, windows on falling edges with and without an
+                    earlier maximum, and maxima on the window edges; then RF
+                    with decimation 2 over doublets of equal magnitude, and
+                    bursts under the reset Hilbert filter
+``t_decim_len``     decimation 1, 7 and 16 in RF and envelope at L = 64, then
+                    single-shot sweeps at L = 16,384 with decimation 1 (RF),
+                    7 (envelope) and 16 (RF); echoes at both record ends;
+                    COUNT, data beats and zero padding checked against
+                    ceil(L / D)
+``t_fir_bandpass``  a symmetric 6 to 14 MHz band-pass FIR (``b_j`` = 0) over
+                    10 MHz bursts and a 1.5 MHz burst, in RF and envelope; gate
+                    A and B fits land within 1/8 sample of the echo centre
+                    plus the 0.5-sample group delay, and the 1.5 MHz burst
+                    stays below 2 % of its amplitude
+``t_fir_chirp``     raw 2 to 8 MHz chirps of 64 samples, then the matched filter
+                    (time-reversed chirp, antisymmetric ``b_j``) in RF and
+                    envelope; the compressed -6 dB width is at most 25 samples
+                    and at most 1/2.5 of the raw width, and two chirps 24
+                    samples apart give gate A maxima at s + 32 and s + 56
+``t_tcg_steep``     eight echoes, each under a TCG ramp of 3.5 % per sample
+                    (29 dB/us at 96 MSPS) rising or falling through unity at
+                    the echo; the gained peak moves about two samples the way
+                    of the ramp, and the gate A fit stays within 1/8 sample of
+                    the echo centre, in envelope and RF sweeps
+``t_weak_echo``     an echo 40 dB below full scale on every channel, 100
+                    samples behind a strong one; the gate A fit stays within
+                    1/8 sample of the echo centre
+``t_hilbert``       zero Hilbert coefficients (the envelope record matches the
+                    RF record of the same stimulus within one LSB), a
+                    Blackman-tapered set, and extreme values that saturate Q
+``t_gate_latency``  every gate result of sweeps at ``T_PRF_MIN`` with L = 64
+                    and L = 200, gates closing on the last sample, the gate
+                    stream always ready, the last sweep with the record stream
+                    stalled; beat 0 must be valid within 256 cycles of the
+                    strobe of n = L + R - 1 (see below)
 =================== ===========================================================
+
+``t_gate_latency`` cannot see when the last record sample reaches the gates.
+It measures from the strobe that forms n = L + R - 1, one strobe after the
+strobe of chain input L + 45 that the last record sample needs, so the sample
+reaches the gates after the reference. The measured figure is therefore an
+upper bound on the latency that the specification limits. The worst figure is
+printed (up to 149 cycles at the default build and 87 at the CI corner).
+
+The echo tests build their own echoes on the ADC: Gaussian bursts, linear
+chirps, triangles and trapezoids, placed on every channel at the law's own
+integer delay and rounded per channel after a uniform dither of up to half an
+LSB. A test that needs one beam free of the others places echoes on beam 0 of
+each shot only. Fit positions are compared with the centre the test placed.
+
+The sweep, swap, commit and error tests follow the design review cases and the
+rows of the error table that the tests above leave open.
+
+===================== =========================================================
+Test                  What it does
+===================== =========================================================
+``t_throughput``      two 256-entry sweeps over every law of both banks, with
+                      external triggers exactly ``T_PRF_MIN`` apart at the
+                      worst strobe phase; every shot fires ``T_SETUP + CPS``
+                      cycles after its trigger, no record is truncated or lost,
+                      no trigger is lost, and the measured period is printed
+``t_swap_stall``      a swap requested in mid-sweep while record beats wait on
+                      a stalled stream applies at the boundary only and costs
+                      no trigger; then a 40,000-cycle stall over about 50 shots
+                      with a swap inside it
+``t_swap_disarm``     a disarm, a swap and a commit in the middle of a
+                      16,384-sample record whose laws load knots late in the
+                      record: the shot ends on its own bank, and that bank and
+                      its table refuse AXI access until the swap applies; then
+                      an ARM while a disarmed shot finishes
+``t_swap_trigger``    ``CMD.SWAP`` with an external trigger from 7 cycles
+                      before to 8 cycles after the write's handshake, then a
+                      swap left pending by a shot with a trigger in the shot's
+                      first idle cycle
+``t_commit_boundary`` a commit of decimation, mode, FIR and TCG requested in
+                      mid-sweep at ``T_PRF_MIN``, then two trigger edges during
+                      one drain
+``t_sector``          a 141-entry sector over laws 0 to 143 as one sweep of
+                      both banks, with law and table writes refused while armed
+``t_abort_setup``     ``CMD.ABORT`` in setup behind the previous record's tail
+                      and just before the fire strobe, then a sweep
+``t_strobe_stop``     strobes that stop before the first formed sample, in
+                      mid-record with a disarm pending and the record stream
+                      stalled, and in the last shot of a sweep; a strobe gap of
+                      exactly ``WDOG`` cycles; then a sweep
+``t_split_bank``      split entries in both directions, first and last in the
+                      sweep, with both banks allowed, over two sweeps at the
+                      shortest period
+``t_skip_last``       a last entry in a bank that the sweep does not allow,
+                      with a commit requested in mid-sweep
+``t_gate_stall_end``  the gate stream stalled from before the first shot to
+                      after the sweep end
+``t_errors``          delays clamped above ``DLY_MAX`` and below zero, a delay
+                      at the buffer limit with phase 15/16, a strobe one cycle
+                      after another during a shot, and overrange bits at both
+                      edges of the record OVR window
+``t_reset_ports``     three resets in mid-traffic on every port, and an AXI
+                      write, an AXI read, a strobe and a trigger edge in the
+                      first cycle after reset
+===================== =========================================================
+
+A record whose data beats have stopped for a ``CMD.ABORT`` or the watchdog is
+compared on its framing only. We read "records of the shot that have started"
+as the records whose first roll sample (n = -R) has been formed, so a shot
+stopped before that gives no beat at all.
 
 Coverage of the specification
 -----------------------------
@@ -121,18 +231,18 @@ Clock, reset and time base
 ============================================================= ==========================================
 Feature or corner                                             Test
 ============================================================= ==========================================
-outputs low while reset is asserted, falling without a clock  ``t_reset_traffic``, every test at start
-edge
+outputs low while reset is asserted, falling without a clock  ``t_reset_traffic``, ``t_reset_ports``,
+edge, BVALID and RVALID low in reset                          every test at start
 internal reset ends on the second edge, first cycle accepts   ``t_regs`` (read), ``t_reset_traffic``
-an AXI transfer and a strobe                                  (write and strobe)
+an AXI transfer and a strobe                                  (write and strobe), ``t_reset_ports`` (all)
 strobe during the release cycles ignored                      ``t_reset_traffic``
-reset clears registers, FIFOs and shots, keeps law memory     ``t_reset_traffic``
+reset clears registers, FIFOs and shots, keeps law memory     ``t_reset_traffic``, ``t_reset_ports``
 and sequence tables
 fire on the first strobe after T_SETUP, ``trig_o`` T_TX       every sweep test
 later and high for 16 cycles
 per-channel fire pulse, ``TX_EN``, ``PULSE_WIDTH``            every sweep test
 pulse cut at ``TX_WINDOW``, ``ERR.TX_CUT``                    ``t_trig_ext``
-busy time and ``T_PRF_MIN`` at the worst strobe phase         ``t_overrun``
+busy time and ``T_PRF_MIN`` at the worst strobe phase         ``t_overrun``, ``t_throughput``
 ============================================================= ==========================================
 
 Channel processing and beamforming
@@ -147,7 +257,8 @@ gain trims and sat16                                          ``t_sweep_int``
 positions before the fire read as zero                        ``t_sweep_int`` (delays beyond S - R)
 integer delays, knots 1 to 7 out of reach never loaded        every sweep test
 second-order knot segments, slopes and fractional phases      not yet covered
-delay clamp, ``ERR.CLAMP`` and the record flag                not yet covered
+delay clamp, ``ERR.CLAMP`` and the record flag                ``t_errors`` (above ``DLY_MAX``, below
+                                                              zero, and 15/16 at the limit unclamped)
 aperture growth, taper and one-element aperture               not yet covered
 apodization weights, default and reduced ``NORM_SHIFT``,      every sweep test, ``t_decim_env``
 sat22
@@ -161,15 +272,22 @@ Echo processing and gates
 Feature or corner                                             Test
 ============================================================= ==========================================
 reset FIR and Hilbert filters, RF output                      every sweep test
-programmed FIR and Hilbert coefficients                       not yet covered
+programmed FIR and Hilbert coefficients                       ``t_fir_bandpass``, ``t_fir_chirp``,
+                                                              ``t_hilbert``
+Hilbert coefficients at zero and at the extremes, Q saturated ``t_hilbert``
 envelope output and magnitude                                 ``t_decim_env``, ``t_reset_traffic``
-TCG points and slopes                                         ``t_decim_env``
+TCG points and slopes                                         ``t_decim_env``, ``t_tcg_steep``
+fit within 1/8 sample under a steep TCG and for a weak echo   ``t_tcg_steep``, ``t_weak_echo``
 decimation 1, 2, 3, 7 and 16, zero-padded last beat           ``t_decim_env``, ``t_reset_traffic``,
-                                                              ``t_random_init``
-gates A to D, follow mode, disabled gate, peak, fit,          every sweep test
+                                                              ``t_random_init``, ``t_decim_len``
+record lengths 64 and 16,384                                  ``t_decim_len``
+RF decimation ties between +x and -x                          ``t_gates_edges``
+gates A to D, follow mode, disabled gate, peak, fit,          every sweep test, ``t_gates_edges``
 crossing and gate A maxima
+gate windows at and past the record edges, ties, flat tops,   ``t_gates_edges``
+more than four maxima, fit without a local maximum
 gate fields of an aborted record                              ``t_abort``
-gate posting within 256 cycles                                not yet covered
+gate posting within 256 cycles                                ``t_gate_latency``
 ============================================================= ==========================================
 
 Streams
@@ -181,10 +299,10 @@ Feature or corner                                             Test
 record framing, interleaved beams, LAW, BEAM, START, TLAST    every sweep test
 beats held stable until TREADY                                every sweep test
 2,048-cycle record stall loses nothing                        ``t_stall``
-truncated record, COUNT, closing beat slot, lost records,     ``t_stall``
+truncated record, COUNT, closing beat slot, lost records,     ``t_stall``, ``t_swap_stall``
 LOST count, ``CNT_TRUNC``, ``CNT_LOST``
 gate result framing, eight beats, TRUNC on every beat         every sweep test, ``t_stall``
-gate FIFO drop, ``CNT_GATE_DROP``, sweep end still signalled  ``t_stall``
+gate FIFO drop, ``CNT_GATE_DROP``, sweep end still signalled  ``t_stall``, ``t_gate_stall_end``
 ============================================================= ==========================================
 
 Shots, sweeps and registers
@@ -196,26 +314,55 @@ Feature or corner                                             Test
 internal PRF timer, ``CTRL.SINGLE``, sweep position           every sweep test
 overrun counted, position held                                ``t_overrun``
 ``SWEEP_NEXT``, swap while disarmed, ``SWEEP_ACTIVE``         ``t_regs``, every sweep test
-swap requested in mid-sweep applies at the boundary           ``t_sweep_int``
-law memory and table writes refused while in use, allowed in  ``t_regs``, ``t_sweep_int``
-the idle bank and table
+swap requested in mid-sweep applies at the boundary           ``t_sweep_int``, ``t_swap_stall``,
+                                                              ``t_swap_disarm``
+law memory and table writes refused while in use, allowed in  ``t_regs``, ``t_sweep_int``,
+the idle bank and table                                       ``t_swap_stall``, ``t_swap_disarm``,
+                                                              ``t_sector``
 settings shadow, read back and commit                         ``t_regs``, ``t_decim_env``
-commit while a trigger is held, ``T_DRAIN``                   not yet covered
-skipped entries, ``ERR.SKIP_BANK``, ``ERR.SKIP_SPLIT``,       ``t_skip``
-``CNT_SKIPPED``, end marker of a skipped last entry
+commit while a trigger is held, ``T_DRAIN``                   ``t_commit_boundary``, ``t_skip_last``
+skipped entries, ``ERR.SKIP_BANK``, ``ERR.SKIP_SPLIT``,       ``t_skip``, ``t_split_bank``,
+``CNT_SKIPPED``, end marker of a skipped last entry           ``t_skip_last``
 law numbers taken modulo ``NLAW``                             not yet covered
-``CMD.ABORT``, strobe watchdog, ``IRQ.ABORT_END``             ``t_abort``
+``CMD.ABORT``, strobe watchdog, ``IRQ.ABORT_END``             ``t_abort``, ``t_abort_setup``,
+                                                              ``t_strobe_stop``
 external trigger (``CTRL.TRIG_EXT``), edge while disarmed     ``t_trig_ext``
-disarm in mid-sweep, ARM while a disarm finishes              not yet covered
+disarm in mid-sweep, ARM while a disarm finishes              ``t_swap_disarm``, ``t_strobe_stop``
 ARM refused, ARM with DISARM                                  ``t_regs``
 strobe too soon while idle, ``ERR.STROBE``                    ``t_strobe_err``
-strobe too soon during a shot                                 not yet covered
+strobe too soon during a shot                                 ``t_errors``
 overrange bits, ``OVR_CH``, ``ERR.OVERRANGE``, record OVR     ``t_regs``, ``t_reset_traffic``,
-                                                              ``t_sweep_int``
+                                                              ``t_sweep_int``, ``t_errors`` (window)
 reset values, RO, WO, RW with WSTRB, clamps, W1C, RC          ``t_regs``
 unmapped addresses, partial WSTRB on memories                 ``t_regs``
 ``irq_o`` as IRQ_STATUS AND IRQ_ENABLE                        ``t_regs``, every sweep test
 ============================================================= ==========================================
+
+Errors
+~~~~~~
+
+=============================================== ==========================================
+Case                                            Test
+=============================================== ==========================================
+trigger while a shot is busy                    ``t_overrun``, ``t_trig_ext``,
+                                                ``t_commit_boundary``
+strobe fewer than ``CPS`` cycles after the last ``t_strobe_err`` (idle), ``t_errors``
+                                                (during a shot)
+no strobe for ``WDOG`` cycles in a shot         ``t_abort``, ``t_strobe_stop``
+entry with a law in a bank that is not allowed  ``t_skip``, ``t_skip_last``
+entry with tx and rx laws in different banks    ``t_skip``, ``t_split_bank``
+delay outside 0 .. DLY_MAX                      ``t_errors``
+fire pulse past the shot window                 ``t_trig_ext``
+output FIFO full                                ``t_stall``, ``t_swap_stall``
+gate FIFO short of eight entries                ``t_stall``, ``t_gate_stall_end``
+unmapped address                                ``t_regs``
+partial ``wstrb`` on law memory or sequence     ``t_regs``
+table
+write or read of law memory in a bank in use,   ``t_regs``, ``t_sweep_int``,
+or of a sequence table in use                   ``t_swap_disarm``, ``t_sector``
+arm with an active ``SEQ_LEN`` of zero          ``t_regs``
+ADC overrange bit                               ``t_regs``, ``t_sweep_int``, ``t_errors``
+=============================================== ==========================================
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -226,13 +373,12 @@ Case                                                          Test
 AXI write and read waiting together                           ``t_regs``
 counter increment and clearing write in one cycle             not yet covered
 W1C clear and a new set of the same bit                       not yet covered
-swap and trigger                                              ``t_sweep_int`` (trigger held at the
-                                                              boundary), not forced into one cycle
-commit and a record tail in the pipeline                      not yet covered
-law or sequence write and the live configuration              ``t_sweep_int``
-ARM while a shot of a disarm is finishing                     not yet covered
+swap and trigger                                              ``t_swap_trigger``, ``t_sweep_int``
+commit and a record tail in the pipeline                      ``t_commit_boundary``
+law or sequence write and the live configuration              ``t_sweep_int``, ``t_swap_disarm``
+ARM while a shot of a disarm is finishing                     ``t_swap_disarm``
 trigger and ``CMD.DISARM`` together                           not yet covered
-two triggers held during a commit                             not yet covered
+two triggers held during a commit                             ``t_commit_boundary``
 ============================================================= ==========================================
 
 Cover points
@@ -256,3 +402,69 @@ have skipped it.
 - ``t_skip``: the shots use entries 0, 2, 0 and 2 exactly.
 - ``t_trig_ext``: no shot from the edge while disarmed, one overrun, and
   ``ERR.TX_CUT`` set.
+- ``t_gates_edges``, ``t_fir_bandpass``, ``t_fir_chirp``, ``t_tcg_steep`` and
+  ``t_weak_echo``: every expectation on the captured results was checked, and
+  the test fails if fewer were reached than its cases hold.
+- ``t_gates_edges``: each case shows its corner (crossing on sample 0, peak at
+  L-1 without a fit, unopened windows with zero fields, four of seven maxima in
+  order with ties, plateau fits with q = 8, RF doublet ties).
+- ``t_decim_len``: every record has ceil(L / D) samples in ceil(K / 4) beats.
+- ``t_tcg_steep``: the gained peak moved 1.5 samples or more in at least half
+  of the results.
+- ``t_hilbert``: an envelope sample above 32,768 with the extreme set.
+- ``t_gate_latency``: one latency per shot and beam.
+- ``t_throughput``: 512 shots, each ``T_SETUP + CPS`` cycles after its trigger
+  and ``T_PRF_MIN`` after the one before, with no truncated, lost or aborted
+  record.
+- ``t_swap_stall``: record beats wait on the stalled stream when the swap is
+  requested, and the long stall gives truncated and lost records.
+- ``t_swap_disarm``: STATUS shows the disarmed shot acquiring with the swap and
+  commit pending, and the swap applies only after the shot's last strobe.
+- ``t_swap_trigger``: the offsets give both outcomes, the old configuration
+  only ahead of the new one, and the new one no later than BVALID of the swap
+  write.
+- ``t_commit_boundary``: the first trigger after the boundary waits for the
+  drain, and so does the first of the two edges in one drain.
+- ``t_abort_setup``: each abort is taken between the trigger and the fire
+  strobe.
+- ``t_strobe_stop``: the long strobe gap is driven, and ``NBEAM`` records close
+  with ABORT at each stop after the first formed sample.
+- ``t_split_bank``: shots come on triggers 1, 3, 4, 7, 9 and 10 of the timer
+  exactly.
+- ``t_skip_last``: exactly one trigger gives no shot, and the commit applies
+  before the next sweep's first shot.
+- ``t_gate_stall_end``: no gate beat passes during the stall, and exactly 32
+  results come after it.
+- ``t_errors``: CLAMP on exactly the two clamped records and OVR on exactly the
+  two shots whose window holds an overrange bit.
+- ``t_reset_ports``: each reset meets the traffic it is meant to cut (fire
+  pulses, held stream beats, a write response, a read request or response),
+  and the first-cycle transfers are taken in that cycle.
+
+SciPy reference
+---------------
+
+``make scipy-test`` builds a small driver that runs shots through the
+transaction model (one law, every channel alike, per-channel noise) and prints
+the beam samples and the records. A script then compares the RF record with
+``scipy.signal.correlate`` of the beam samples with the programmed taps, and
+the envelope record with the magnitude of ``scipy.signal.hilbert`` of that
+correlation, both in double precision, over the record without 64 samples at
+either end. Each case runs on three seeds and the worst figure counts.
+
+============ ================ ================ ==========================
+Case         Compression RMS  Envelope RMS     Limits
+============ ================ ================ ==========================
+chirp        0.27 LSB         -39.8 dB         0.35 LSB, -36 dB
+bandpass     0.28 LSB         -70.4 dB         0.35 LSB, -55 dB
+burst        0.29 LSB         -64.2 dB         0.35 LSB, -55 dB
+burst 5 MHz  0.30 LSB         -40.5 dB         0.35 LSB, none
+============ ================ ================ ==========================
+
+The chirp is 2 to 8 MHz over 64 samples with the matched filter at 1/8 of full
+coefficient scale. The band-pass case has 10 MHz bursts through the 6 to 14 MHz
+filter of ``t_fir_bandpass``. The burst cases are Gaussian bursts of 8 to 16
+MHz (sigma 4 to 8 samples) and of 5 MHz (sigma 12) with the delay FIR.
+Compression errors are in LSB of the 16-bit output, envelope errors in dB below
+the envelope peak. The compressed -6 dB width is 23 samples, as from SciPy,
+against a chirp of 64 samples.
