@@ -10,35 +10,42 @@ count_data=15
 control_files="rtl/npa_regs*.sv rtl/npa_lawmem.sv rtl/npa_seq.sv rtl/npa_tx.sv"
 data_files="rtl/npa_chan*.sv rtl/npa_dgen*.sv rtl/npa_sum*.sv rtl/npa_adder_tree.sv rtl/npa_post*.sv rtl/npa_isqrt.sv rtl/npa_gate*.sv"
 
-# Operators in a fixed order: pattern, replacement
+# Operators in a fixed order: pattern@replacement
 operators=(
-  ' == | != '
-  ' != | == '
-  ' && | || '
-  ' || | && '
-  ' >= | > '
-  ' > | >= '
-  ' < | <= '
-  ' + | - '
-  ' - | + '
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  '(!|('
+  ' == @ != '
+  ' != @ == '
+  ' && @ || '
+  ' || @ && '
+  ' >= @ > '
+  ' > @ >= '
+  ' < @ <= '
+  ' + @ - '
+  ' - @ + '
+  "1'b1@1'b0"
+  "1'b0@1'b1"
+  '(!@('
 )
 
 candidates() {
   local files
   files=$(ls $1 2>/dev/null || true)
   for file in $files; do
+    # Checkers are no design: simulation-only blocks and assertion macros,
+    # which may span lines, are skipped.
     awk -v file="$file" '
+      /^[[:space:]]*`ifndef SYNTHESIS/ { skip_block = 1; next }
+      skip_block && /^[[:space:]]*`(endif|else)/ { skip_block = 0; next }
+      skip_block { next }
+      depth > 0 { depth += gsub(/\(/, "(") - gsub(/\)/, ")"); next }
+      /NPA_ASSERT|NPA_COVER/ { depth = gsub(/\(/, "(") - gsub(/\)/, ")"); next }
       /^[[:space:]]*\/\// { next }
-      /NPA_ASSERT|NPA_COVER|localparam|parameter|\$display|\$error|\$fatal/ { next }
+      /localparam|parameter|\$display|\$error|\$fatal/ { next }
       /^[[:space:]]*(input|output|logic|typedef|import|module|endmodule|`)/ { next }
       { print file "\t" NR "\t" $0 }
     ' "$file"
   done | while IFS=$'\t' read -r file line text; do
     for op in "${operators[@]}"; do
-      if [[ "$text" == *"${op%%|*}"* ]]; then
+      if [[ "$text" == *"${op%%@*}"* ]]; then
         printf '%s\t%s\t%s\n' "$file" "$line" "$text"
         break
       fi
@@ -60,11 +67,11 @@ for class in control data; do
   while IFS=$'\t' read -r file line text; do
     applicable=()
     for op in "${operators[@]}"; do
-      [[ "$text" == *"${op%%|*}"* ]] && applicable+=("$op")
+      [[ "$text" == *"${op%%@*}"* ]] && applicable+=("$op")
     done
     pick=$(printf '%s\n' "${applicable[@]}" | shuf --random-source=<(random_source) -n 1)
-    from="${pick%%|*}"
-    to="${pick#*|}"
+    from="${pick%%@*}"
+    to="${pick#*@}"
     new="${text/"$from"/"$to"}"
     id=$((id + 1))
     case "$file" in

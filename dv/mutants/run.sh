@@ -6,8 +6,8 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 out=build/mutants
-config="NCH=16 NBEAM=1 CLK_PER_SAMPLE=2 ADC_W=14 DLY_DEPTH=1024 NLAW=256"
-config_dir=n16_b1_c2_a14_d1024_l256
+config="NCH=16 NBEAM=2 CLK_PER_SAMPLE=2 ADC_W=14 DLY_DEPTH=1024 NLAW=256"
+config_dir=n16_b2_c2_a14_d1024_l256
 jobs="${MUTANT_JOBS:-$(nproc)}"
 limit="${MUTANT_TIME_LIMIT:-900}"
 
