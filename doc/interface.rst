@@ -68,8 +68,8 @@ Clock and reset
 There is one clock domain. ``rst_ni`` is asserted asynchronously and released
 through a two-stage reset synchronizer, so the internal reset ends on the second
 rising edge of ``clk_i`` after ``rst_ni`` rises. While the internal reset is
-asserted, no port accepts a transfer: ``s_axil_awready``, ``s_axil_wready`` and
-``s_axil_arready`` are low, ``m_rec_tvalid``, ``m_gate_tvalid``, ``fire_o``,
+asserted, no port accepts a transfer: ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low, ``m_rec_tvalid``, ``m_gate_tvalid``, ``fire_o``,
 ``trig_o`` and ``irq_o`` are low, and ADC strobes and trigger edges are ignored.
 Outputs fall in the cycle reset is asserted, without waiting for a clock edge.
 

@@ -424,27 +424,27 @@ bool Model::write_register(uint32_t addr, uint32_t data, uint32_t mask) {
     case kRegOvrCh + 12:
       ovr_ch_[(addr - kRegOvrCh) >> 2] &= ~ones;
       return true;
-    // Counters clear in the bytes that the write enables.
+    // Any write clears a counter whole, whatever its byte enables.
     case kRegCntOverrun:
-      cnt_overrun_ &= ~mask;
+      cnt_overrun_ = 0;
       return true;
     case kRegCntTrunc:
-      cnt_trunc_ &= ~mask;
+      cnt_trunc_ = 0;
       return true;
     case kRegCntLost:
-      cnt_lost_ &= ~mask;
+      cnt_lost_ = 0;
       return true;
     case kRegCntGateDrop:
-      cnt_gate_drop_ &= ~mask;
+      cnt_gate_drop_ = 0;
       return true;
     case kRegCntShots:
-      cnt_shots_ &= ~mask;
+      cnt_shots_ = 0;
       return true;
     case kRegCntSweeps:
-      cnt_sweeps_ &= ~mask;
+      cnt_sweeps_ = 0;
       return true;
     case kRegCntSkipped:
-      cnt_skipped_ &= ~mask;
+      cnt_skipped_ = 0;
       return true;
     case kRegPrfPeriod:
       prf_period_ = merged;

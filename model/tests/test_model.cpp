@@ -419,10 +419,9 @@ void test_impulse_record() {
     CHECK_NEAR(trace->exact[35 + kRoll], -3996.09375, 1e-9);
   }
 
-  // RC counters clear in the enabled bytes
-  CHECK_EQ(bench.model.axi_write(NPA_CNT_SHOTS, 0, 0x2), kRespOkay);
+  // RC counters clear whole on any write
   CHECK_EQ(bench.read(NPA_CNT_SHOTS), 1u);
-  bench.write(NPA_CNT_SHOTS, 0x1234);
+  CHECK_EQ(bench.model.axi_write(NPA_CNT_SHOTS, 0, 0x2), kRespOkay);
   CHECK_EQ(bench.read(NPA_CNT_SHOTS), 0u);
 }
 
