@@ -30,7 +30,7 @@ Findings
      - A swap applies only while the sequencer is idle at a sweep boundary. A
        shot reads the bank latched at setup. A trigger that meets a pending
        swap is held until the swap has applied.
-     - not yet written (swap while disarming, swap with a trigger)
+     - t_swap_disarm, t_swap_trigger
    * - DR2
      - high
      - Busy ended at the last slot issue while about 50 cycles of the record
@@ -39,59 +39,59 @@ Findings
      - Record descriptors go into two-entry queues popped by the last-of-record
        tag. A commit applies only when the pipeline is idle, and a trigger that
        meets it is held for at most T_DRAIN cycles.
-     - not yet written (commit at the boundary at the shortest period)
+     - t_commit_boundary
    * - DR3
      - high
      - Two banks of 128 laws could not hold a 256-law sweep or the 141-law
        sector from -70 to 70 degrees.
      - Global law numbers with the bank as top bit, and a double-buffered
        sweep configuration naming its table and allowed banks.
-     - not yet written (256-entry sweep, sector sweep)
+     - t_throughput, t_sector
    * - DR4
      - high
      - Straight knot segments miss the focusing curve of an outer lane at
        F-number 1 by 0.4 to 2 samples in deep records.
      - Second-order knot segments (delay, slope, slope increment).
-     - not yet written (deep-record time-of-flight scenes)
+     - unit-dgen (16,384-sample segments); the scenes reach 30 mm only, so deep records at F-numbers 1 to 3 are not yet measured
    * - DR5
      - medium-high
      - A 16-bit slope drifts 0.125 sample over a 16,384-sample segment.
      - Knot word of 18, 21 and 25 bits with 31-bit accumulators, shown in the
        specification to hold any such segment within 5/256 sample.
-     - not yet written (delay generator unit test at the longest segment)
+     - unit-dgen (longest segment, extreme slopes, sign change)
    * - DR6
      - medium-high
      - TCG ahead of the filters skews the envelope peak by a times sigma
        squared, 0.17 sample for 20 dB over 2,000 samples.
      - TCG after the filters and the magnitude. Gates search on the gained
        envelope and fit on the ungained one.
-     - not yet written (steep TCG scene)
+     - t_tcg_steep
    * - DR7
      - medium
      - During a 40,000-cycle stall one shot's closing beats used up the
        reserved entries, and later records vanished without framing.
      - Closing beats wait in a per-beam slot outside the FIFO. Records of a
        beam whose slot is occupied are dropped whole and counted.
-     - t_stall (long stall)
+     - t_stall, t_swap_stall (40,000-cycle stall)
    * - DR8
      - medium
      - The sweep's last gate result was dropped at a full gate FIFO, so the
        end-of-sweep interrupt never came.
      - The interrupt comes when the last result is written or dropped.
-     - not yet written (gate stream stalled across a sweep end)
+     - t_stall, t_gate_stall_end
    * - DR9
      - medium
      - The ADC strobe stopped in mid-record, and the sequencer waited forever.
      - A strobe watchdog and a software abort end the shot, close its records
        and return to idle.
-     - not yet written (strobes stopped, abort mid-record)
+     - t_abort, t_strobe_stop
    * - DR10
      - medium
      - Law rows of 288 bits waste half of each macro, and a 512-deep delay
        RAM becomes half a million flops.
      - Knot-major law rows. The RAM wrappers map every array over 4,096 bits,
        and every shape that fits, to macros.
-     - not yet run (synthesis at DLY_DEPTH 1024 and 512)
+     - make synth and make synth DLY_DEPTH=512: two delay-RAM macros per lane at both depths
    * - R1
      - high
      - A TCG ramp of 8 dB/us moves the gained peak of a 5 MHz echo two samples
@@ -100,7 +100,7 @@ Findings
      - The gained peak selects the echo. The fit is centred on that echo's
        ungained local maximum, the latest one before the peak when the
        ungained envelope is already falling there, else the next one.
-     - not yet written (steep TCG scene)
+     - t_tcg_steep
    * - R2
      - high
      - With 32 shared coefficients the FIR is symmetric, has a constant group
@@ -108,14 +108,14 @@ Findings
      - A second set of 32 antisymmetric coefficients on the same tap pairs,
        so any 64-tap response can be set. This adds 32 multipliers to the
        post-processing budget of about 50.
-     - not yet written (chirp compression against SciPy)
+     - t_fir_chirp, scipy-test
    * - R3
      - medium-high
      - A 16-bit integer envelope reads 325, 328, 328, 328, 325 around a weak
        echo, and the fit is half a sample off.
      - Beam samples, filters, magnitude and gates carry six fraction bits
        below the 16-bit sample scale.
-     - not yet written (weak-echo time-of-flight scene)
+     - t_weak_echo, scene weak_echo
    * - R4
      - high
      - An abort in setup left the shot's descriptor at the head of the queue,
@@ -123,21 +123,53 @@ Findings
      - Every aborted shot whose descriptor was pushed sends an abort marker
        down the pipeline behind earlier slots. Post and gates close its open
        records and pop the descriptor on it.
-     - not yet written (abort in setup, abort mid-record)
+     - t_abort_setup, t_abort
    * - R5
      - medium
      - An entry with its transmit and first receive laws in different banks
        had no defined outcome.
      - Such an entry is skipped and flagged. A common transmit law is copied
        into both banks.
-     - not yet written (split-bank entry)
+     - t_skip, t_split_bank
    * - R6
      - medium
      - When the sweep's last entry is skipped, nothing raises the end-of-sweep
        interrupt or completes a commit drain.
      - A skipped last entry sends an end marker down the pipeline, which
        raises the interrupt when it reaches the gates.
-     - not yet written (skipped last entry)
+     - t_skip, t_skip_last
+
+Found by measurement
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - M1
+     - high
+     - A Gaussian 5 MHz echo at 96 MSPS with sigma 8 to 16 samples, random
+       carrier phase. The 31-tap Hilbert FIR has too little gain near 0.05 of
+       the sample rate, so the envelope ripples at twice the carrier and the
+       three-point fit lands up to 1.46 samples off. No 31-tap coefficient set
+       brings it below 0.35 sample.
+     - None yet. A longer Hilbert FIR (63 taps, 16 coefficients) measured
+       0.04 sample in a floating-point estimate, and it lengthens the roll R.
+       Listed as a known issue.
+     - t_weak_echo and t_tcg_steep pass at their carrier; the 5 MHz case is
+       measured by the SciPy check and reported only
+   * - M2
+     - medium
+     - The aperture grows inside an echo, so the beam gain ramps across the
+       pulse and skews the envelope like a TCG slope. One point reflector of
+       ten in the scenes is 0.131 sample late.
+     - None yet. Listed as a known issue.
+     - scene-test
 
 Checked and found sound by the reviewers: the read lag behind the last row
 write, parity banking across the buffer wrap, one knot read per beam slot, the

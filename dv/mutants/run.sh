@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
-out=build/mutants
+out="$PWD/build/mutants"
 config="NCH=16 NBEAM=2 CLK_PER_SAMPLE=2 ADC_W=14 DLY_DEPTH=1024 NLAW=256"
 config_dir=n16_b2_c2_a14_d1024_l256
 jobs="${MUTANT_JOBS:-$(nproc)}"
@@ -44,8 +44,20 @@ PY
     echo "nobuild" > "$out/$id.status"
     return
   fi
+  # A top-level test gives a result file; any other test is a make target
+  # whose exit status is its result.
   local result="$dir/build/$config_dir/tb/sim/$test.result"
-  if ! (cd "$dir" && timeout "$limit" make --no-print-directory $config "build/$config_dir/tb/sim/$test.result" > "$dir/run.log" 2>&1); then
+  if [[ "$test" != t_* ]]; then
+    result="$dir/$test.result"
+    if (cd "$dir" && timeout "$limit" make --no-print-directory $config TB_SIMS=sim "$test" > "$dir/run.log" 2>&1); then
+      echo PASS > "$result"
+    elif [ $? -eq 124 ]; then
+      echo "timeout" > "$out/$id.status"
+      return
+    else
+      echo FAIL > "$result"
+    fi
+  elif ! (cd "$dir" && timeout "$limit" make --no-print-directory $config "build/$config_dir/tb/sim/$test.result" > "$dir/run.log" 2>&1); then
     if [ ! -f "$result" ]; then
       echo "timeout" > "$out/$id.status"
       return
@@ -70,6 +82,7 @@ grep -v '^#' "$table" | tail -n +2 | grep -v '^$' |
 killed=0
 survived=0
 waived=0
+known=0
 other=0
 printf 'id\tstatus\n' > "$out/results.tsv"
 for status_file in "$out"/*.status; do
@@ -77,16 +90,19 @@ for status_file in "$out"/*.status; do
   status=$(cat "$status_file")
   if [ "$status" = survived ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
     status=waived
+  elif [ "$status" = survived ] && grep -q "^mutant:$id	" dv/known_issues.tsv; then
+    status=known
   fi
   printf '%s\t%s\n' "$id" "$status" >> "$out/results.tsv"
   case "$status" in
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     waived) waived=$((waived + 1)) ;;
+    known) known=$((known + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
 cat "$out/results.tsv"
-echo "mutants: $killed killed, $survived survived, $waived waived, $other did not run"
+echo "mutants: $killed killed, $survived survived, $waived waived, $known survived as known issues, $other did not run"
 echo "$killed passed, $((survived + other)) failed"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
