@@ -503,7 +503,7 @@ Registers
 ---------
 
 The register slave serves one transaction at a time. AW and W may arrive in
-either order. When a write and a read are both waiting in one cycle, the write
+either order, and a write is served once both have been taken. When a write and a read are both waiting in one cycle, the write
 is served first, so a read of the same register returns the new value. Every
 transfer gets OKAY unless the error table says SLVERR, and a refused write has
 no side effect. Partial ``wstrb`` is allowed on registers (bytes not enabled
@@ -644,7 +644,9 @@ swap and trigger                                    the swap applies first, the 
 commit and a record tail in the pipeline            the commit waits for the pipeline to be idle
 law or sequence write and the live configuration    checked against the configuration active when
                                                     the write is served; a swap waits for an AXI
-                                                    access in progress
+                                                    access that is served and not yet answered,
+                                                    but not for a write whose data is still to
+                                                    come
 ARM while a shot of a disarm is finishing           the arm takes effect when the sequencer is idle
 trigger and ``CMD.DISARM`` together                 disarm first, the trigger is ignored
 two triggers held during a commit                   the first is held, the second is an overrun

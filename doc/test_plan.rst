@@ -256,10 +256,12 @@ DC removal bypassed (k = 0) and active (k > 0)                every sweep test, 
 gain trims and sat16                                          ``t_sweep_int``
 positions before the fire read as zero                        ``t_sweep_int`` (delays beyond S - R)
 integer delays, knots 1 to 7 out of reach never loaded        every sweep test
-second-order knot segments, slopes and fractional phases      not yet covered
+second-order knot segments, slopes and fractional phases      ``t_knots``
+knots 1 to 7 inside the record, one sample apart, beams       ``t_knots``
+loading knots in adjacent samples
 delay clamp, ``ERR.CLAMP`` and the record flag                ``t_errors`` (above ``DLY_MAX``, below
                                                               zero, and 15/16 at the limit unclamped)
-aperture growth, taper and one-element aperture               not yet covered
+aperture growth, taper and one-element aperture               ``t_taper`` (taper 1, 4, 16 and 64)
 apodization weights, default and reduced ``NORM_SHIFT``,      every sweep test, ``t_decim_env``
 sat22
 receive laws wrapping at the end of a bank                    every sweep test (entry 1)
@@ -277,6 +279,8 @@ programmed FIR and Hilbert coefficients                       ``t_fir_bandpass``
 Hilbert coefficients at zero and at the extremes, Q saturated ``t_hilbert``
 envelope output and magnitude                                 ``t_decim_env``, ``t_reset_traffic``
 TCG points and slopes                                         ``t_decim_env``, ``t_tcg_steep``
+TCG gain saturated at the top and held at zero, RF and        ``t_tcg_saturate``
+envelope output at the ends of their range
 fit within 1/8 sample under a steep TCG and for a weak echo   ``t_tcg_steep``, ``t_weak_echo``
 decimation 1, 2, 3, 7 and 16, zero-padded last beat           ``t_decim_env``, ``t_reset_traffic``,
                                                               ``t_random_init``, ``t_decim_len``
@@ -323,14 +327,15 @@ settings shadow, read back and commit                         ``t_regs``, ``t_de
 commit while a trigger is held, ``T_DRAIN``                   ``t_commit_boundary``, ``t_skip_last``
 skipped entries, ``ERR.SKIP_BANK``, ``ERR.SKIP_SPLIT``,       ``t_skip``, ``t_split_bank``,
 ``CNT_SKIPPED``, end marker of a skipped last entry           ``t_skip_last``
-law numbers taken modulo ``NLAW``                             not yet covered
+law numbers taken modulo ``NLAW``                             ``t_axi_corners`` (builds with NLAW < 256)
 ``CMD.ABORT``, strobe watchdog, ``IRQ.ABORT_END``             ``t_abort``, ``t_abort_setup``,
                                                               ``t_strobe_stop``
+``CMD.ABORT`` as the first command, with the block idle       ``t_abort_idle``
 external trigger (``CTRL.TRIG_EXT``), edge while disarmed     ``t_trig_ext``
 disarm in mid-sweep, ARM while a disarm finishes              ``t_swap_disarm``, ``t_strobe_stop``
 ARM refused, ARM with DISARM                                  ``t_regs``
 strobe too soon while idle, ``ERR.STROBE``                    ``t_strobe_err``
-strobe too soon during a shot                                 ``t_errors``
+strobe too soon during a shot                                 ``t_errors``, ``t_strobe_early``
 overrange bits, ``OVR_CH``, ``ERR.OVERRANGE``, record OVR     ``t_regs``, ``t_reset_traffic``,
                                                               ``t_sweep_int``, ``t_errors`` (window)
 reset values, RO, WO, RW with WSTRB, clamps, W1C, RC          ``t_regs``
@@ -370,14 +375,15 @@ Requests that meet
 ============================================================= ==========================================
 Case                                                          Test
 ============================================================= ==========================================
-AXI write and read waiting together                           ``t_regs``
-counter increment and clearing write in one cycle             not yet covered
-W1C clear and a new set of the same bit                       not yet covered
+AXI write and read waiting together                           ``t_regs``, ``t_axi_corners`` (W late)
+counter increment and clearing write in one cycle             ``t_axi_corners``
+W1C clear and a new set of the same bit                       ``t_axi_corners``
 swap and trigger                                              ``t_swap_trigger``, ``t_sweep_int``
 commit and a record tail in the pipeline                      ``t_commit_boundary``
-law or sequence write and the live configuration              ``t_sweep_int``, ``t_swap_disarm``
+law or sequence write and the live configuration              ``t_sweep_int``, ``t_swap_disarm``,
+                                                              ``t_axi_corners`` (write across a swap)
 ARM while a shot of a disarm is finishing                     ``t_swap_disarm``
-trigger and ``CMD.DISARM`` together                           not yet covered
+trigger and ``CMD.DISARM`` together                           ``t_axi_corners``
 two triggers held during a commit                             ``t_commit_boundary``
 ============================================================= ==========================================
 
@@ -413,6 +419,22 @@ have skipped it.
   of the results.
 - ``t_hilbert``: an envelope sample above 32,768 with the extreme set.
 - ``t_gate_latency``: one latency per shot and beam.
+- ``t_abort_idle``: ``IRQ.ABORT_END`` and ``irq_o`` after the idle abort, no
+  stream beat from it, and every record of the sweep after it whole.
+- ``t_knots``: ``ERR.CLAMP`` stays clear, so every fitted delay was in range.
+- ``t_tcg_saturate``: output samples at 65,535 in envelope mode and at both
+  ends in RF mode, and at least 16 zero samples per record where the gain is
+  held at zero.
+- ``t_axi_corners``: each scan (ARM and DISARM against a trigger, a
+  ``CNT_SHOTS`` clear against a fire, an ``ERR.STROBE`` clear against a set)
+  switches exactly once inside its window. Because no port shows when a write
+  takes effect, the same-cycle outcome is checked only for the trigger rules:
+  with one latency for ARM and DISARM, the last ARM offset that fires and the
+  first DISARM offset that fires must lie two cycles apart. The table entries
+  at or above ``NLAW`` run only in a build with ``NLAW`` below 256.
+- ``t_strobe_early``: ``ERR.STROBE`` and ``IRQ.ERROR`` set, and every record
+  of both sweeps whole. The shot with the early strobe is silent, so its
+  unspecified content can only be zero and the compare checks its framing.
 - ``t_throughput``: 512 shots, each ``T_SETUP + CPS`` cycles after its trigger
   and ``T_PRF_MIN`` after the one before, with no truncated, lost or aborted
   record.

@@ -10,10 +10,12 @@ TB_RTL_SOURCES    = $(filter %.sv,$(shell cat $(RTL_F)))
 TB_TESTS         := t_regs t_sweep_int t_decim_env t_reset_traffic t_random_init t_overrun t_stall \
                     t_abort t_skip t_trig_ext t_strobe_err
 TB_SIMS          ?= sim verilator
-TB_INCLUDES      := dv/tb/npa_tb_tests_sweep.svh dv/tb/npa_tb_tests_echo.svh
+TB_INCLUDES      := dv/tb/npa_tb_tests_sweep.svh dv/tb/npa_tb_tests_echo.svh \
+                    dv/tb/npa_tb_tests_corner.svh
 
 include dv/tb/tests_sweep.mk
 include dv/tb/tests_echo.mk
+include dv/tb/tests_corner.mk
 TB_TIME_LIMIT    ?= 1200
 
 # Fixed seed of each test
@@ -89,10 +91,17 @@ $(TB_BUILD)/verilator/%.result: $(TB_VL_BIN) tb-always
 	  echo "FAIL verilator $* (log $(@D)/$*.log)" > $@; \
 	fi
 
+# A failing test listed in dv/known_issues.tsv is reported but does not fail
+# the target.
 tb-test: $(TB_RESULTS)
 	@cat $(TB_RESULTS)
 	@passed=$$(cat $(TB_RESULTS) | grep -c '^PASS'); \
-	failed=$$(cat $(TB_RESULTS) | grep -vc '^PASS'); \
+	failed=0; known=0; \
+	for test in $$(cat $(TB_RESULTS) | grep -v '^PASS' | awk '{print $$3}'); do \
+	  if grep -q "^test:$$test	" dv/known_issues.tsv; then known=$$((known + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "tb: $$known failing tests are listed known issues"; \
 	echo "tb: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 

@@ -44,12 +44,14 @@ package npa_tb_tests_pkg;
       endcase
       if (!found) run_sweep_test(test_name, found);
       if (!found) run_echo_test(test_name, found);
+      if (!found) run_corner_test(test_name, found);
       if (!found) $fatal(1, "[tb] unknown test %s", test_name);
       finish_test();
     endtask
 
 `include "npa_tb_tests_sweep.svh"
 `include "npa_tb_tests_echo.svh"
+`include "npa_tb_tests_corner.svh"
 
 
     // Register reset values, access types, clamps, W1C, SLVERR and ordering.
