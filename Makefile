@@ -32,6 +32,7 @@ include tools/flow.mk
 include dv/dv.mk
 include dv/coverage/coverage.mk
 include model/model.mk
+include formal/formal.mk
 include dv/unit/unit.mk
 include dv/harness/harness.mk
 include dv/scipy/scipy.mk

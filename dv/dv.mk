@@ -58,11 +58,11 @@ tb-always:
 $(TB_BUILD):
 	mkdir -p $@
 
-$(TB_F): dv/dv.mk $(RTL_F) | $(TB_BUILD)
-	printf '%s\n' "-f $(RTL_F)" "+incdir+dv/tb" $(TB_SOURCES) > $@
+$(TB_F): dv/dv.mk $(RTL_F) formal/sva.f | $(TB_BUILD)
+	printf '%s\n' "-f $(RTL_F)" "-f formal/sva.f" "+incdir+dv/tb" $(TB_SOURCES) > $@
 
 # A failed build leaves no binary, so every test of that simulator reports FAIL.
-$(TB_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(TB_MODEL_SOURCES) $(TB_MODEL_HEADERS) $(TB_RTL_SOURCES)
+$(TB_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(shell cat formal/sva.f) $(TB_MODEL_SOURCES) $(TB_MODEL_HEADERS) $(TB_RTL_SOURCES)
 	@mkdir -p $(TB_VL_DIR)
 	@rm -f $@
 	@verilator $(TB_VL_FLAGS) --top-module $(TB_TOP) $(TOP_PARAMS) -f $(TB_F) $(TB_MODEL_SOURCES) \

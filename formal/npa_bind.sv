@@ -1,0 +1,32 @@
+// Binds the proof checkers into the design so that the testbench runs them as assertions.
+bind npa_fifo npa_fifo_check #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_check (
+    .*,
+    .mark_i(1'b1)
+);
+
+bind npa_top npa_axil_check u_axil_check (.*);
+
+bind npa_top npa_axis_check u_rec_check (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .tdata_i (m_rec_tdata_o),
+    .tuser_i (m_rec_tuser_o),
+    .tlast_i (m_rec_tlast_o),
+    .tvalid_i(m_rec_tvalid_o),
+    .tready_i(m_rec_tready_i)
+);
+
+bind npa_top npa_axis_check u_gate_check (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .tdata_i (m_gate_tdata_o),
+    .tuser_i (m_gate_tuser_o),
+    .tlast_i (m_gate_tlast_o),
+    .tvalid_i(m_gate_tvalid_o),
+    .tready_i(m_gate_tready_i)
+);
+
+bind npa_top npa_shot_check #(.CLK_PER_SAMPLE(CLK_PER_SAMPLE)) u_shot_check (.*);
