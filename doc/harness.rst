@@ -144,7 +144,7 @@ Option                           Meaning
 ================================ ==========================================================
 ``--angles A:B:STEP``            steering angles in degrees, also a single angle or a list
 ``--focus F[,F..]``              transmit focus along the beam in mm, 0 for a plane wave
-``--fnumber N``                  receive F-number, enables the dynamic aperture
+``--fnumber N[,N..]``            receive F-number, enables the dynamic aperture
 ``--taper E``                    aperture taper width, elements (power of two)
 ``--max-aperture E``             largest receive aperture, elements
 ``--apod rect|hann``             static apodization
@@ -153,7 +153,7 @@ Option                           Meaning
 ``--start-delay``, ``--rec-len`` S and L when no range is given
 ``--probe-delay``                fire strobe to pulse peak, samples
 ``--fir-delay``                  FIR group delay beyond 31 samples
-``--report``                     delay error of the fitted knots against exact geometry
+``--report``                     worst lane and aperture-weighted delay error per law
 ================================ ==========================================================
 
 The receive delay of channel i for record sample n is
@@ -164,12 +164,47 @@ where Q(n) is the point at range r(n) on the beam axis, x_i the element, λs the
 path per sample and C a common offset that keeps every delay of an active lane
 non-negative. Record sample n is formed from echoes that left the origin at
 S + n - C samples after the fire strobe, so r(n) follows from that time less the
-transmit time to the origin. Knot positions are chosen by bisection on the
-largest aperture-weighted error, so that segments come out short near the surface
-and long at depth. Each segment is fitted as the specification's field rounding
-describes: the curvature is rounded first, the slope is corrected by the best
-line through what is left, and the delay centres the ramp. A lane whose fitted
-segment would leave 0 to ``DLY_MAX`` falls back to the chord of its target.
+transmit time to the origin. A list of foci or F-numbers gives one law for each
+value, F-numbers varying fastest.
+
+Each law gets its own eight knot positions. They are chosen to minimize the
+largest aperture-weighted delay error, that is the error of the aperture-weighted
+mean delay across the lanes against exact geometry, which is what shifts an echo
+in time. A bisection on that error finds the smallest value at which eight
+segments cover the record, each as long as it stays within it, so segments come
+out short near the surface and long at depth. The error of the worst active lane
+takes part at 1/20 of its size, to keep single lanes from drifting far.
+
+Within a segment every lane gets a weighted minimax quadratic (Lawson's
+iteration), weighted by its aperture weight but never below 0.3 while it is
+active. One quadratic common to all lanes then takes out what is left of the
+weighted mean error, because adding the same quadratic to every lane moves that
+mean by exactly the quadratic. The polynomial is rounded to the knot word by the
+field-width argument of the specification: the curvature first, then the slope
+corrected by the best line through what is left, and the delay centres the ramp.
+A lane whose fitted segment would leave 0 to ``DLY_MAX`` falls back to the chord
+of its target.
+
+``--report`` prints, for every law, the knot positions, the worst error of an
+active lane, and the worst and RMS aperture-weighted error over the record, all
+in samples. For 64 elements at 0.6 mm, 5,900 m/s, 96 MSPS, a transmit focus of
+30 mm, S = 100 and L = 16,384, at angles -70 to 70 degrees in steps of 35:
+
+========= =============== ======================= ======================
+F-number  worst lane      worst aperture-weighted RMS aperture-weighted
+========= =============== ======================= ======================
+1         2.89            0.166                   0.095
+2         2.37            0.136                   0.074
+3         1.87            0.112                   0.059
+========= =============== ======================= ======================
+
+These figures are set by the fit itself. The focusing term falls as the inverse
+of the range, and eight quadratic segments over 16,384 samples leave about this
+much. The worst lane errors lie near the surface in that case, because S = 100
+lies before the transmit reaches the origin while the aperture grows from record
+sample 0, so the aperture there is wider than the F-number asks. With S at the
+near range (``--range 8:510``) the worst aperture-weighted error is below
+0.06 sample at F-numbers 1 to 3.
 
 The table states the time offset of the record: record sample n is the echo at
 S + n - ``time_offset`` samples from the fire strobe. With the reset FIR (a

@@ -29,6 +29,13 @@ INC_CODE_MIN, INC_CODE_MAX = -(1 << 24), (1 << 24) - 1
 IDLE_WEIGHT = 1e-3
 FIT_POINTS = 256
 SEARCH_POINTS = 64
+LAWSON_SWEEPS = 8
+SEARCH_SWEEPS = 3
+
+# Lane errors count for LANE_SHARE of the aperture-weighted error when knots are
+# placed, and an active lane is fitted with at least LANE_FLOOR of full weight.
+LANE_SHARE = 0.05
+LANE_FLOOR = 0.3
 
 
 def parse_range(text):
@@ -67,9 +74,10 @@ class Geometry:
 
 
 class Law:
-    def __init__(self, angle, origin, tx_elements, focus):
+    def __init__(self, angle, origin, tx_elements, focus, fnumber):
         self.angle = angle
         self.focus = focus
+        self.fnumber = fnumber
         self.origin = origin
         self.tx_elements = tx_elements
         self.tx_ideal = None
@@ -116,7 +124,7 @@ def aperture_fields(geometry, law, args, start, rec_len, offset):
     total = rec_len + 2 * ROLL
     n = np.arange(-ROLL, rec_len + ROLL)
     centre = int(round(16 * geometry.index_of(law.origin)))
-    if args.fnumber is None:
+    if law.fnumber is None:
         law.aperture = None
         weights = np.tile(law.apod[:, None], (1, total)).astype(float)
         return weights
@@ -125,7 +133,7 @@ def aperture_fields(geometry, law, args, start, rec_len, offset):
         raise SystemExit("laws.py: --taper must be a power of two up to 64 elements")
     range0 = (start - offset - law.t0) * geometry.sample_mm / 2.0
     per_sample = geometry.sample_mm / 2.0
-    scale = 16.0 / (2.0 * args.fnumber * geometry.pitch)
+    scale = 16.0 / (2.0 * law.fnumber * geometry.pitch)
     half_start = min(4095, max(0, int(round(max(range0, 0.0) * scale))))
     growth = min((1 << 20) - 1, int(round(per_sample * scale * 65536)))
     if args.max_aperture is not None:
@@ -170,44 +178,62 @@ def receive_delays(geometry, law, start, rec_len, offset, first_range):
 
 
 # SEGMENT FIT
-def fit_segment(target, weight, dly_limit, points=FIT_POINTS):
-    lanes, count = target.shape
-    pick = sample_points(count, points)
-    m = pick.astype(float)
-    y = target[:, pick]
-    w = weight[:, pick]
-    quad = m * (m - 1) / 2.0
-
-    # curvature, on a scaled basis to keep the normal equations well conditioned
-    span = max(float(count - 1), 1.0)
-    basis = np.stack([np.ones_like(m), m / span, quad / span**2])
-    weighted = basis[None, :, :] * w[:, None, :]
-    normal = weighted @ basis.T
-    if count < 3:
-        normal[:, 2, 2] += 1.0
-    right = (weighted @ y[:, :, None])[..., 0]
-    try:
+# Lanes are fitted one by one. Each fit is a weighted minimax fit by Lawson's
+# iteration on the importance of the lane at each sample (its aperture weight,
+# or IDLE_WEIGHT outside the aperture).
+def polynomial_fit(y, importance, m, span, sweeps):
+    basis = np.stack([np.ones_like(m), m / span, (m / span) ** 2])
+    square = importance**2
+    lawson = np.full(y.shape, 1.0 / y.shape[1])
+    for sweep in range(sweeps + 1):
+        weighted = basis[None, :, :] * (square * lawson)[:, None, :]
+        normal = weighted @ basis.T
+        # A segment of one or two samples leaves the normal equations singular.
+        normal += np.eye(3)[None, :, :] * 1e-12 * np.trace(normal, axis1=1, axis2=2)[:, None, None]
+        right = (weighted @ y[:, :, None])[..., 0]
         solution = np.linalg.solve(normal, right[..., None])[..., 0]
-    except np.linalg.LinAlgError:
-        solution = np.stack([np.linalg.lstsq(normal[lane], right[lane], rcond=None)[0] for lane in range(lanes)])
-    curvature = solution[:, 2] / span**2 if count >= 3 else np.zeros(lanes)
-    inc = np.clip(np.rint(curvature / INC_LSB), INC_CODE_MIN, INC_CODE_MAX).astype(np.int64)
+        if sweep == sweeps:
+            break
+        error = np.abs(solution @ basis - y) * importance
+        lawson = lawson * (error + 1e-12 * error.max(axis=1, keepdims=True) + 1e-30)
+        lawson /= lawson.sum(axis=1, keepdims=True)
+    return solution * np.array([1.0, 1.0 / span, 1.0 / span**2])[None, :]
 
-    # best line through what the rounded curvature leaves
-    residual = y - (inc * INC_LSB)[:, None] * quad[None, :]
-    sw = w.sum(axis=1)
-    mean_m = (w * m).sum(axis=1) / sw
-    mean_r = (w * residual).sum(axis=1) / sw
-    var_m = (w * (m - mean_m[:, None]) ** 2).sum(axis=1)
-    cov = (w * (m - mean_m[:, None]) * (residual - mean_r[:, None])).sum(axis=1)
-    slope = np.where(var_m > 0, cov / np.where(var_m > 0, var_m, 1.0), 0.0)
+
+# The fitted polynomial a0 + a1 m + a2 m^2 is rounded to the knot word as the
+# specification's field-width argument does it, against the polynomial itself.
+def quantize(coefficients, count, dly_limit):
+    m = np.arange(count, dtype=float)
+    if count > FIT_POINTS:
+        m = np.linspace(0.0, count - 1.0, FIT_POINTS)
+    a0, a1, a2 = coefficients.T
+    inc = np.clip(np.rint(2.0 * a2 / INC_LSB), INC_CODE_MIN, INC_CODE_MAX).astype(np.int64)
+    curvature = inc * INC_LSB
+    residual = a0[:, None] + a1[:, None] * m + a2[:, None] * m**2 - curvature[:, None] * (m * (m - 1) / 2.0)
+    centred = m - m.mean()
+    slope = (residual * centred).sum(axis=1) / max(float((centred**2).sum()), 1.0)
     slope_code = np.clip(np.rint(slope / SLOPE_LSB), SLOPE_CODE_MIN, SLOPE_CODE_MAX).astype(np.int64)
+    left = residual - (slope_code * SLOPE_LSB)[:, None] * m
+    delay = 0.5 * (left.max(axis=1) + left.min(axis=1))
+    delay_code = np.clip(np.rint(delay / DELAY_LSB), 0, min(DELAY_CODE_MAX, dly_limit * 64)).astype(np.int64)
+    return delay_code, slope_code, inc
 
-    # centre with the delay
-    left = residual - (slope_code * SLOPE_LSB)[:, None] * m[None, :]
-    centre = (w * left).sum(axis=1) / sw
-    delay_code = np.clip(np.rint(centre / DELAY_LSB), 0, min(DELAY_CODE_MAX, dly_limit * 64))
-    return delay_code.astype(np.int64), slope_code, inc
+
+# Every lane of a segment is fitted, and then one quadratic common to all lanes
+# takes out what is left of the aperture-weighted mean error. Adding the same
+# quadratic to every lane moves that mean by exactly the quadratic.
+def fit_segment(target, importance, aperture, count, m, dly_limit, sweeps=LAWSON_SWEEPS):
+    span = max(float(count - 1), 1.0)
+    coefficients = polynomial_fit(target, importance, m, span, sweeps)
+
+    total = aperture.sum(axis=0)
+    used = total > 0
+    if used.sum() >= 3:
+        fitted = coefficients @ np.stack([np.ones_like(m), m, m**2])
+        mean = (aperture * (fitted - target)).sum(axis=0)[used] / total[used]
+        correction = polynomial_fit(mean[None, :], np.ones((1, int(used.sum()))), m[used], span, sweeps)
+        coefficients = coefficients - correction
+    return quantize(coefficients, count, dly_limit)
 
 
 # Delay in 1/16 sample at segment samples m, from accumulators with 31 fraction bits.
@@ -228,35 +254,48 @@ def sample_points(count, points=FIT_POINTS):
     return np.arange(count, dtype=np.int64)
 
 
-def segment_error(target, active, delay_code, slope_code, inc, points=FIT_POINTS):
-    m = sample_points(target.shape[1], points)
-    generated = delay16_at(delay_code, slope_code, inc, m) / 16.0
-    return np.abs(generated - target[:, m]) * active[:, m]
+# Worst aperture-weighted mean error of a segment, and worst error of an active lane.
+def segment_error(target, aperture, fields, m):
+    error = delay16_at(*fields, m) / 16.0 - target
+    total = aperture.sum(axis=0)
+    mean = (aperture * error).sum(axis=0) / np.where(total > 0, total, 1.0)
+    return float(np.abs(mean).max()), float(np.where(aperture > 0, np.abs(error), 0.0).max())
 
 
 class Fitter:
     def __init__(self, target, weight, dly_limit):
         self.target = target
-        self.fit_weight = np.maximum(weight / 1024.0, IDLE_WEIGHT)
-        self.active = weight / 1024.0
+        self.aperture = weight / 1024.0
+        self.importance = np.where(weight > 0, LANE_FLOOR + (1.0 - LANE_FLOOR) * self.aperture, IDLE_WEIGHT)
+        self.opened = np.concatenate([np.zeros((weight.shape[0], 1), dtype=np.int64),
+                                      np.cumsum(weight > 0, axis=1)], axis=1)
         self.dly_limit = dly_limit
         self.last = target.shape[1] - 1
         self.cache = {}
+
+    def columns(self, first, end, points, lanes=None):
+        m = sample_points(end - first, points)
+        rows = np.arange(self.target.shape[0]) if lanes is None else np.nonzero(lanes)[0]
+        pick = np.ix_(rows, first + m)
+        return self.target[pick], self.importance[pick], self.aperture[pick], m.astype(float), m
 
     # The search fits only the lanes that are active in the segment, on fewer points.
     def cost(self, first, last):
         key = (first, last)
         if key not in self.cache:
-            active = self.active[:, first:last + 1]
-            lanes = active.any(axis=1)
+            lanes = self.opened[:, last + 1] > self.opened[:, first]
             if not lanes.any():
                 self.cache[key] = 0.0
                 return 0.0
-            target = self.target[lanes, first:last + 1]
-            fields = fit_segment(target, self.fit_weight[lanes, first:last + 1], self.dly_limit, SEARCH_POINTS)
-            error = segment_error(target, active[lanes], *fields, SEARCH_POINTS)
-            self.cache[key] = float(error.max())
+            target, importance, aperture, m, index = self.columns(first, last + 1, SEARCH_POINTS, lanes)
+            fields = fit_segment(target, importance, aperture, last + 1 - first, m, self.dly_limit, SEARCH_SWEEPS)
+            mean, lane = segment_error(target, aperture, fields, index)
+            self.cache[key] = max(mean, LANE_SHARE * lane)
         return self.cache[key]
+
+    def fields(self, first, end):
+        target, importance, aperture, m, _ = self.columns(first, end, FIT_POINTS)
+        return fit_segment(target, importance, aperture, end - first, m, self.dly_limit)
 
     def cover(self, tolerance):
         starts = [0]
@@ -305,7 +344,7 @@ def fit_law(geometry, law, args, start, rec_len, offset, first_range, dly_max, h
     knots = np.zeros((geometry.channels, KNOTS), dtype=np.uint64)
     for k in range(len(starts)):
         first, end = bounds[k], bounds[k + 1]
-        fields = fit_segment(target[:, first:end], fitter.fit_weight[:, first:end], dly_max)
+        fields = fitter.fields(first, end)
         knots[:, k] = encode(*keep_in_range(target[:, first:end], fields, dly_max))
     # Unused knots sit at 0xFFFF, past every record, so they are never loaded.
     positions = starts + [0xFFFF] * (KNOTS - len(starts))
@@ -454,7 +493,7 @@ def report(geometry, laws, rec_len, dly_max, stream):
     squares = 0.0
     samples = 0
     clamps = 0
-    print("law  angle  knots                                          lane_err  weighted_err  weighted_rms",
+    print("law  angle  focus     F  knots                                          lane_err  weighted_err  weighted_rms",
           file=stream)
     for law in laws:
         delay16, clamped = generate(law, geometry.channels, rec_len, dly_max)
@@ -473,8 +512,9 @@ def report(geometry, laws, rec_len, dly_max, stream):
         worst_lane = max(worst_lane, lane)
         worst_weighted = max(worst_weighted, weighted)
         positions = " ".join(f"{p:5d}" if p != 0xFFFF else "    -" for p in law.positions)
-        print(f"{laws.index(law):3d} {law.angle:6.1f}  {positions}  {lane:8.4f}  {weighted:12.4f}  {rms:12.5f}",
-              file=stream)
+        fnumber = f"{law.fnumber:4.1f}" if law.fnumber else "   -"
+        print(f"{laws.index(law):3d} {law.angle:6.1f} {law.focus:6.1f}  {fnumber}  {positions}  {lane:8.4f}  "
+              f"{weighted:12.4f}  {rms:12.5f}", file=stream)
     print(f"worst lane delay error {worst_lane:.4f} samples", file=stream)
     print(f"worst aperture-weighted delay error {worst_weighted:.4f} samples, "
           f"rms {math.sqrt(squares / max(samples, 1)):.5f}", file=stream)
@@ -485,6 +525,9 @@ def report(geometry, laws, rec_len, dly_max, stream):
 def build_laws(geometry, args):
     angles = parse_range(args.angles)
     foci = [float(value) for value in args.focus.split(",")]
+    fnumbers = [float(value) for value in args.fnumber.split(",")] if args.fnumber else [None]
+    if any(value <= 0 for value in fnumbers if value is not None):
+        raise SystemExit("laws.py: --fnumber must be positive")
     laws = []
     if args.linear:
         parts = [int(v) for v in args.linear.split(":")]
@@ -495,22 +538,24 @@ def build_laws(geometry, args):
         for angle in angles:
             for first in range(0, geometry.elements - width + 1, step):
                 for focus in foci:
-                    elements = np.arange(first, first + width)
-                    origin = float(geometry.x[elements].mean())
-                    law = Law(angle, origin, elements, focus)
-                    apod = np.zeros(geometry.channels, dtype=np.int64)
-                    apod[elements] = window(args.apod, width)
-                    law.apod = apod
-                    laws.append(law)
+                    for fnumber in fnumbers:
+                        elements = np.arange(first, first + width)
+                        origin = float(geometry.x[elements].mean())
+                        law = Law(angle, origin, elements, focus, fnumber)
+                        apod = np.zeros(geometry.channels, dtype=np.int64)
+                        apod[elements] = window(args.apod, width)
+                        law.apod = apod
+                        laws.append(law)
     else:
         elements = np.arange(geometry.elements)
         for angle in angles:
             for focus in foci:
-                law = Law(angle, 0.0, elements, focus)
-                apod = np.zeros(geometry.channels, dtype=np.int64)
-                apod[elements] = window(args.apod, geometry.elements)
-                law.apod = apod
-                laws.append(law)
+                for fnumber in fnumbers:
+                    law = Law(angle, 0.0, elements, focus, fnumber)
+                    apod = np.zeros(geometry.channels, dtype=np.int64)
+                    apod[elements] = window(args.apod, geometry.elements)
+                    law.apod = apod
+                    laws.append(law)
     return laws
 
 
@@ -532,7 +577,7 @@ def main():
     parser.add_argument("--angles", default="0", help="A:B:STEP, A,B,C or A, degrees")
     parser.add_argument("--focus", default="0",
                         help="transmit focus along the beam, mm (0 is a plane wave); a list gives laws for each")
-    parser.add_argument("--fnumber", type=float, help="receive F-number, enables the dynamic aperture")
+    parser.add_argument("--fnumber", help="receive F-number, enables the dynamic aperture; a list gives laws for each")
     parser.add_argument("--taper", type=int, default=4, help="aperture taper width, elements (power of two)")
     parser.add_argument("--max-aperture", type=float, help="largest receive aperture, elements")
     parser.add_argument("--apod", default="rect", choices=["rect", "hann"])
