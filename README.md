@@ -90,7 +90,8 @@ NLAW 256) unless the row says otherwise.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Beamformed RF error against the double-precision model, worst beam | 66 dB below full scale RMS | 100.9 dB | `make test` (scene-test) |
-| Gate A time of flight within 1/8 sample of the geometric round trip | 95% of point reflectors | 9 of 10 (90%), missed | `make test` (scene-test) |
+| Gate A time of flight within 1/8 sample of the geometric round trip | 95% of point reflectors | 15 of 16 (93.8%), missed | `make test` (scene-test) |
+| Worst aperture-weighted delay error of the fitted knots, 16,384-sample record, F-number 1, 2, 3 | within 1/8 sample of the round trip at the gate | 0.166, 0.136, 0.112 samples | `python3 model/laws.py ... --report` |
 | Sweep of 256 laws, four beams of 64 channels, two sweeps | no sample lost at T_PRF_MIN | 512 shots at 732 cycles, no loss or overrun | `make test` (t_throughput) |
 | Gate result posted after the record's last sample | 256 cycles | 149 cycles worst | `make test` (t_gate_latency) |
 | Output stall without data loss | 2,048 cycles | none lost | `make test` (t_stall) |
@@ -109,16 +110,24 @@ been run.
 Checks that fail and are kept, missed targets and open weaknesses. The
 machine-readable list that the test targets consult is `dv/known_issues.tsv`.
 
-- The gate A time-of-flight target is missed: 9 of 10 point reflectors at the
-  default build, and one reflector 0.48 sample off in the 16-channel corner.
+- The gate A time-of-flight target is missed: 15 of 16 point reflectors at
+  the default build, and one reflector 0.48 sample off in the 16-channel corner.
   The dynamic aperture grows inside an echo and skews it, and near the surface
   the focusing curvature changes inside the pulse.
 - The 31-tap Hilbert FIR is too short for an accurate envelope below about
   8 MHz at 96 MSPS. Fits on 5 MHz Gaussian echoes land up to 1.46 samples off
   in the model and the design alike. A longer Hilbert FIR is the planned fix.
 - Eight knots per law fitted by `model/laws.py` over a 16,384-sample record
-  leave a worst aperture-weighted delay error of 1.28 samples at F-number 1
-  (0.64 at 2, 0.28 at 3). No deep-record scene is in the suite yet.
+  starting 100 samples after the fire leave a worst aperture-weighted delay
+  error of 0.166 sample at F-number 1 (0.136 at 2, 0.112 at 3). The aperture
+  grows from record sample 0, so a record that starts before the echo of the
+  array origin cannot honour the F-number near the surface.
+- Top-level tests at the corner NCH 24, NBEAM 2, CLK_PER_SAMPLE 2, ADC_W 10,
+  DLY_DEPTH 256, NLAW 32 fail in five tests (`t_swap_trigger`, `t_errors`,
+  `t_weak_echo`, `t_knots`, `t_taper`). The failures seen are law numbers at or
+  above NLAW in the tests and a weak echo below the 10-bit ADC's noise, and
+  none so far is a mismatch with the model. That corner is linted in CI but
+  its tests are not run.
 - `t_axi_corners` fails: it expects a law write whose address came before a
   swap boundary and whose data came after it to be checked against the old
   configuration. The specification now says a write is served once both have
