@@ -111,9 +111,10 @@ Checks that fail and are kept, missed targets and open weaknesses. The
 machine-readable list that the test targets consult is `dv/known_issues.tsv`.
 
 - The gate A time-of-flight target is missed: 15 of 16 point reflectors at
-  the default build, and one reflector 0.48 sample off in the 16-channel corner.
-  The dynamic aperture grows inside an echo and skews it, and near the surface
-  the focusing curvature changes inside the pulse.
+  the default build and 12 of 16 in the 16-channel corner. The dynamic
+  aperture grows inside an echo and skews it, and near the surface the
+  focusing curvature changes inside the pulse. In the corner, at 192 MSPS, the
+  deep scene's 400 mm point also lies past the longest record.
 - The 31-tap Hilbert FIR is too short for an accurate envelope below about
   8 MHz at 96 MSPS. Fits on 5 MHz Gaussian echoes land up to 1.46 samples off
   in the model and the design alike. A longer Hilbert FIR is the planned fix.
