@@ -37,6 +37,7 @@ include dv/unit/unit.mk
 include dv/harness/harness.mk
 include dv/scipy/scipy.mk
 include dv/mutants/mutants.mk
+include formal/mutants/mutants_proof.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 

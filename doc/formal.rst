@@ -195,3 +195,49 @@ What the proofs leave out
   8 cycles after reset. The simulation checks it for every request.
 - A second trigger during the busy window is not proved to be dropped, because
   that window is about 400 cycles long at these sizes.
+
+Mutants
+-------
+
+A surviving mutant is closed here by a proof that the mutated unit cannot be
+told apart from the original at its ports. For each survivor the build writes a
+copy of the unit with the row of ``dv/mutants/mutants.tsv`` applied and the
+module renamed (``npa_seq_m06``, for example), into the build folder and never
+into ``rtl/``. A miter in ``formal/mutants/`` instantiates the original and the
+copy on shared inputs, holds reset low in the first cycle and asserts that every
+output is equal in every cycle. SymbiYosys builds the model, and ABC's
+``dprove`` proves it by register correspondence, induction and PDR.
+
+``make mutant-proofs`` prints one line per mutant (PROVED, DIFFERS or
+UNDECIDED) and ``mutant proofs: N passed, M failed``, and fails on anything but
+PROVED. Each proof has 240 s (``MUTANT_PROOF_LIMIT``). When ABC finds the
+networks unequal, SymbiYosys replays the miter for 24 cycles and keeps the
+trace. With ``-j8`` the run takes about 4 min. The work folders are under
+``build/<config>/mutant_proofs``.
+
+Registers without a reset and memory arrays start at zero in both copies, and
+registers with a reset start from it. The proof therefore covers every input
+sequence from that one start state. A proof at unit level is stronger than the
+top level needs, because it also covers inputs that the neighbouring units never
+drive.
+
+====== ================== =========== ================================ ==================================
+Mutant Unit               Result      Proof                            Parameters
+====== ================== =========== ================================ ==================================
+m01    ``npa_regs``       undecided   model not built in 240 s         NCH 16, NBEAM 2, NLAW 32, DLY 256
+m06    ``npa_seq``        proved      full (correspondence, 1-step)    NCH 16, NBEAM 2, NLAW 32
+m07    ``npa_regs``       undecided   model not built in 240 s         NCH 16, NBEAM 2, NLAW 32, DLY 256
+m08    ``npa_regs``       undecided   model not built in 240 s         NCH 16, NBEAM 2, NLAW 32, DLY 256
+m13    ``npa_lawmem``     undecided   model not built in 240 s         NCH 16, NLAW 32
+m14    ``npa_lawmem``     undecided   model not built in 240 s         NCH 16, NLAW 32
+m19    ``npa_dgen``       undecided   no answer in 240 s               NCH 16, NBEAM 2, NLAW 32, DLY 256
+m20    ``npa_adder_tree`` proved      full (combinational)             N 16
+m25    ``npa_post_out``   undecided   model not built in 240 s         NBEAM 2
+m27    ``npa_gate_unit``  undecided   PDR open, no difference to 8     defaults
+====== ================== =========== ================================ ==================================
+
+The units that hold a law memory or the output FIFO (``npa_regs``,
+``npa_lawmem``, ``npa_post_out``) do not finish, because their arrays are
+flattened into registers in both copies. They need the RAM wrappers replaced by
+one shared array abstraction, with the read data of the two copies tied
+together and their RAM requests asserted equal.

@@ -83,6 +83,7 @@ killed=0
 survived=0
 waived=0
 known=0
+proved=0
 other=0
 printf 'id\tstatus\n' > "$out/results.tsv"
 for status_file in "$out"/*.status; do
@@ -90,6 +91,8 @@ for status_file in "$out"/*.status; do
   status=$(cat "$status_file")
   if [ "$status" = survived ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
     status=waived
+  elif [ "$status" = survived ] && grep -q "^$id	" dv/mutants/proved.tsv; then
+    status=proved
   elif [ "$status" = survived ] && grep -q "^mutant:$id	" dv/known_issues.tsv; then
     status=known
   fi
@@ -99,10 +102,11 @@ for status_file in "$out"/*.status; do
     survived) survived=$((survived + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     known) known=$((known + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
 cat "$out/results.tsv"
-echo "mutants: $killed killed, $survived survived, $waived waived, $known survived as known issues, $other did not run"
-echo "$killed passed, $((survived + other)) failed"
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived, $known survived as known issues, $other did not run"
+echo "$((killed + proved)) passed, $((survived + other)) failed"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]

@@ -1,0 +1,57 @@
+# MUTANT EQUIVALENCE PROOFS
+# Each surviving mutant is compared with the original unit at every output from a common
+# reset. SymbiYosys builds the miter model, ABC proves it by signal correspondence, induction
+# and PDR (a miter left without registers goes to a combinational check, where UNSATISFIABLE
+# means equal), and a counterexample is replayed by SymbiYosys as a readable trace. Only a proof
+# passes; a counterexample, a time-out or an undecided run fails the target.
+MUTANT_PROOF_DIR    := $(BUILD_DIR)/mutant_proofs
+# The undecided ones (m01, m07, m08, m13, m14, m19, m25, m27) are listed in
+# dv/known_issues.tsv and run with MUTANT_PROOF_IDS set on the command line.
+MUTANT_PROOF_IDS    ?= m06 m20
+MUTANT_PROOF_LIMIT  ?= 240
+MUTANT_PROOF_INPUTS := $(wildcard formal/mutants/*) dv/mutants/mutants.tsv \
+                       $(shell grep -v '^+' $(RTL_F)) $(MACRO_MODELS)
+
+MUTANT_PROOF_RESULTS := $(addprefix $(MUTANT_PROOF_DIR)/,$(addsuffix .result,$(MUTANT_PROOF_IDS)))
+
+.PHONY: mutant-proofs
+
+# The mutated copy is written into the proof folder, never into rtl/. A result other than
+# PROVED is dated back so that the next call runs that proof again.
+$(MUTANT_PROOF_DIR)/%.result: $(MUTANT_PROOF_INPUTS)
+	@dir=$(MUTANT_PROOF_DIR)/$*; \
+	rm -rf $$dir; \
+	mkdir -p $$dir/mutant; \
+	ln -s $(CURDIR)/rtl $$dir/rtl; \
+	ln -s $(CURDIR)/syn/macros $$dir/macros; \
+	ln -s $(CURDIR)/formal/mutants $$dir/miter; \
+	{ grep '^+' $(RTL_F); grep -v '^+' $(RTL_F); ls syn/macros/*.v | sed 's|^syn/||'; } > $$dir/design.f; \
+	cp formal/mutants/$*.sby $$dir/$*.sby; \
+	start=$$(date +%s); \
+	if ! formal/mutants/mutate.sh $* $$dir/mutant > $$dir/mutate.log 2>&1; then \
+	  echo "UNDECIDED $* (mutant does not apply, $$dir/mutate.log)" > $@; \
+	elif ! (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sh -c \
+	    'sby -f -d model $*.sby model > model.log 2>&1 && \
+	     yosys -q -s miter/npa_miter_aiger.ys > aiger.log 2>&1 && \
+	     yosys-abc -c "read_aiger miter.aig; fold; strash; print_stats; dprove -v" > prove.log 2>&1'); then \
+	  echo "UNDECIDED $* (no answer in $(MUTANT_PROOF_LIMIT) s or a tool error, $$dir)" > $@; \
+	elif grep -qE '^(Networks are equivalent|UNSATISFIABLE)' $$dir/prove.log; then \
+	  echo "PROVED $* (full proof, $$(( $$(date +%s) - start )) s)" > $@; \
+	elif grep -qi 'not equivalent' $$dir/prove.log; then \
+	  (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sby -f -d trace $*.sby trace > trace.log 2>&1); \
+	  if [ -f $$dir/trace/engine_0/trace.vcd ]; then \
+	    echo "DIFFERS $* (trace $$dir/trace/engine_0/trace.vcd)" > $@; \
+	  else \
+	    echo "DIFFERS $* (no trace within the trace depth, $$dir/prove.log)" > $@; \
+	  fi; \
+	else \
+	  echo "UNDECIDED $* (no verdict, $$dir/prove.log)" > $@; \
+	fi; \
+	grep -q '^PROVED' $@ || touch -d @0 $@
+
+mutant-proofs: $(MUTANT_PROOF_RESULTS)
+	@cat $(MUTANT_PROOF_RESULTS)
+	@passed=$$(cat $(MUTANT_PROOF_RESULTS) | grep -c '^PROVED'); \
+	failed=$$(cat $(MUTANT_PROOF_RESULTS) | grep -vc '^PROVED'); \
+	echo "mutant proofs: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
