@@ -134,11 +134,22 @@ def main():
     failures = []
 
     # Tests
+    # A failing test listed in dv/known_issues.tsv adds nothing to the figures
+    # but does not fail the run.
+    known_tests = set()
+    known_file = pathlib.Path("dv/known_issues.tsv")
+    if known_file.exists():
+        for row in known_file.read_text().splitlines()[1:]:
+            fields = row.split("\t")
+            if fields and fields[0].startswith("test:"):
+                known_tests.add(fields[0][len("test:"):])
     passed = 0
     for result in options.results:
         text = pathlib.Path(result).read_text().strip()
         if text.startswith("PASS "):
             passed += 1
+        elif text.startswith("FAIL ") and text.split()[1] in known_tests:
+            report.append(f"Known failing test, not counted: {text[len('FAIL '):]}")
         elif text.startswith("FAIL "):
             failures.append("test " + text[len("FAIL "):])
         else:

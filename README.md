@@ -95,7 +95,7 @@ NLAW 256) unless the row says otherwise.
 | Sweep of 256 laws, four beams of 64 channels, two sweeps | no sample lost at T_PRF_MIN | 512 shots at 732 cycles, no loss or overrun | `make test` (t_throughput) |
 | Gate result posted after the record's last sample | 256 cycles | 149 cycles worst | `make test` (t_gate_latency) |
 | Output stall without data loss | 2,048 cycles | none lost | `make test` (t_stall) |
-| Line and branch coverage of `rtl/` | 90% | 98.9% lines, 99.4% branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.1% lines, 99.8% branches | `make coverage` |
 | Formal proofs (FIFO order, register port, streams, shot timing) | proved or bounded, stated depth | 4 full proofs, 5 bounded at depth 40 or 128 | `make formal` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 20 killed, 2 proved equivalent, 8 listed as known issues | `make mutants`, `make mutant-proofs` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +2.8 ps by the synthesis layout estimate, 757,706 cells, 144,084 flops, 374 macros | `make synth` |
