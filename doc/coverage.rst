@@ -98,21 +98,21 @@ File                        Lines             Branches
 ``npa_chan_lane.sv``        18/18 (100%)      26/26 (100%)
 ``npa_chan.sv``             19/19 (100%)      18/18 (100%)
 ``npa_dgen_lane.sv``        22/24 (91.7%)     24/24 (100%)
-``npa_dgen.sv``             45/45 (100%)      51/52 (98.1%)
+``npa_dgen.sv``             45/45 (100%)      52/52 (100%)
 ``npa_sum_lane.sv``         8/8 (100%)        none
 ``npa_adder_tree.sv``       3/3 (100%)        none
 ``npa_sum.sv``              18/18 (100%)      4/4 (100%)
 ``npa_post_fir.sv``         23/24 (95.8%)     16/16 (100%)
 ``npa_post_hilbert.sv``     26/26 (100%)      20/20 (100%)
 ``npa_isqrt.sv``            5/5 (100%)        8/8 (100%)
-``npa_post_tcg.sv``         30/32 (93.8%)     37/38 (97.4%)
+``npa_post_tcg.sv``         31/32 (96.9%)     38/38 (100%)
 ``npa_post_out.sv``         32/32 (100%)      74/74 (100%)
 ``npa_post.sv``             12/12 (100%)      24/24 (100%)
 ``npa_gate_div.sv``         6/6 (100%)        8/8 (100%)
 ``npa_gate_unit.sv``        18/18 (100%)      60/60 (100%)
-``npa_gate.sv``             39/39 (100%)      47/48 (97.9%)
+``npa_gate.sv``             39/39 (100%)      48/48 (100%)
 ``npa_top.sv``              12/12 (100%)      none
-**Total**                   542/548 (98.9%)   640/644 (99.4%)
+**Total**                   543/548 (99.1%)   643/644 (99.8%)
 =========================== ================= =================
 
 The two packages carry no points.
@@ -122,13 +122,16 @@ logic evaluates a random start state before reset, and count for little. They
 are the default arms of the sequencer and AXI states, the positive saturation
 of the FIR and of the RF output after TCG, the envelope clip before TCG, the
 far side of the taper edge in ``npa_dgen_lane`` and a ``taper_log2`` of 6 or
-more in ``npa_dgen``. Without them the totals would be 98.2% and 98.9%.
+more in ``npa_dgen``. These figures are from the run with every test of the
+suite, the corner tests included.
 
 Holes
 -----
 
-The points below were never reached, and the last column gives the stimulus
-that would reach them.
+The points below were never reached in the first full run, and the last
+column gives the stimulus that would reach them. The corner tests added since
+reach some of them. The summary that ``make coverage`` writes lists the points
+still missed.
 
 .. list-table::
    :header-rows: 1
