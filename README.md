@@ -63,11 +63,19 @@ make lint
 make elab
 ```
 
-`make test` runs the model's self-tests, the delay generator's unit testbench
-and every top-level test in the simulator and in Verilator. `.ci/run` installs
-what the tests need and runs lint, elab and test for the default build and the
-corner above. The tools behind each step, and their versions, are listed in
-`tools/README.rst`.
+`make test` runs the model's self-tests, the delay generator's unit
+testbench, every top-level test in the simulator and in Verilator, every scene
+through `build/npa_sim` and the SciPy reference check. `make coverage`,
+`make formal`, `make mutants` and `make mutant-proofs` run the sign-off checks,
+and `make synth` synthesizes the block. `.ci/run` installs what the tests need
+and runs all of these but synthesis. The tools behind each step, and their
+versions, are listed in `tools/README.rst`.
+
+```
+make npa-sim
+build/npa_sim --scene sdh_block --laws sector --seed 3 --dump out/
+python3 model/laws.py --elements 64 --pitch 0.6 --velocity 5900 --angles -70:70:1 --focus 30 --report
+```
 
 ## Layout
 
