@@ -1,6 +1,8 @@
 +incdir+rtl
 rtl/npa_pkg.sv
 rtl/npa_interp_pkg.sv
+rtl/npa_hilbert_pkg.sv
+rtl/npa_recip_pkg.sv
 rtl/lib/npa_ram_1r1w.sv
 rtl/lib/npa_ram_1rw.sv
 rtl/lib/npa_fifo.sv
