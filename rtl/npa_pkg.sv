@@ -27,11 +27,9 @@ package npa_pkg;
   localparam int unsigned WallW = 16;  // wall sample counter, modulo 2^16
 
   // TIMING NUMBERS
-  localparam int unsigned Roll = 47;  // R
   localparam int unsigned DMin = 8;  // D_MIN
   localparam int unsigned DlyGuard = 32;  // G
   localparam int unsigned TSetup = 64;
-  localparam int unsigned StartMin = Roll;
   localparam int unsigned TxWindow = 4096;
   localparam int unsigned TrigOutCycles = 16;
   localparam int unsigned LawRdLat = 2;  // law memory and sequence table read latency in cycles
@@ -43,16 +41,31 @@ package npa_pkg;
   // ECHO PROCESSING
   localparam int unsigned FirTaps = 64;
   localparam int unsigned FirHalf = 32;
-  localparam int unsigned HilTaps = 31;
-  localparam int unsigned HilCoefs = 8;
-  localparam int unsigned HilDelay = 15;
   localparam int unsigned CoefW = 16;
+  localparam int unsigned WsumW = ApodW + 7;  // weight sum of up to 128 lanes
   localparam int unsigned TcgPoints = 16;
   localparam int unsigned Ngate = 4;
   localparam int unsigned Nmax = 4;
   localparam int unsigned OutFifoDepth = 2048;
   localparam int unsigned GateFifoDepth = 256;
   localparam int unsigned GateBeats = 8;
+
+  // HILBERT LENGTH AND ROLL
+  // The Hilbert FIR keeps a constant length in time, so its coefficient count,
+  // the roll R and START_MIN follow CLK_PER_SAMPLE.
+  function automatic int unsigned hil_coefs(input int unsigned cps);
+    int unsigned count = 1;
+    while (count * cps < 64) count = count * 2;
+    return count;
+  endfunction
+
+  function automatic int unsigned hil_delay(input int unsigned cps);
+    return 2 * hil_coefs(cps) - 1;
+  endfunction
+
+  function automatic int unsigned roll(input int unsigned cps);
+    return FirHalf + hil_delay(cps);
+  endfunction
 
   // STREAMS AND BUS
   localparam int unsigned AxiAw = 23;
@@ -84,12 +97,14 @@ package npa_pkg;
   } gate_cfg_t;
 
   typedef struct packed {
-    logic        enable;
-    logic [2:0]  taper_log2;  // taper width 2^t elements
-    logic [11:0] half_max;    // 1/16 element
-    logic [19:0] growth;      // 2^-16 of 1/16 element per sample
-    logic [11:0] half_start;  // 1/16 element
-    logic [11:0] center;      // 1/16 element
+    logic               normalize;     // aperture gain at the head of the echo processing
+    logic signed [16:0] growth_start;  // n_g, record samples
+    logic               enable;
+    logic [2:0]         taper_log2;    // taper width 2^t elements
+    logic [11:0]        half_max;      // 1/16 element
+    logic [19:0]        growth;        // 2^-16 of 1/16 element per sample
+    logic [11:0]        half_start;    // 1/16 element
+    logic [11:0]        center;        // 1/16 element
   } aperture_t;
 
   typedef struct packed {
@@ -106,12 +121,14 @@ package npa_pkg;
     for (int k = 0; k < KnotN; k++) begin
       h.knot_pos[k] = raw[16*k+:16];
     end
-    h.aperture.center     = raw[4*32+0+:12];
-    h.aperture.half_start = raw[4*32+16+:12];
-    h.aperture.taper_log2 = raw[4*32+28+:3];
-    h.aperture.enable     = raw[4*32+31];
-    h.aperture.growth     = raw[5*32+0+:20];
-    h.aperture.half_max   = raw[6*32+0+:12];
+    h.aperture.center       = raw[4*32+0+:12];
+    h.aperture.half_start   = raw[4*32+16+:12];
+    h.aperture.taper_log2   = raw[4*32+28+:3];
+    h.aperture.enable       = raw[4*32+31];
+    h.aperture.growth       = raw[5*32+0+:20];
+    h.aperture.half_max     = raw[6*32+0+:12];
+    h.aperture.growth_start = raw[7*32+0+:17];
+    h.aperture.normalize    = raw[7*32+31];
     for (int g = 0; g < Ngate; g++) begin
       h.gate[g].start     = raw[(8+2*g)*32+0+:16];
       h.gate[g].length    = raw[(8+2*g)*32+16+:16];
@@ -131,6 +148,7 @@ package npa_pkg;
     logic [3:0]  dc_shift;
     logic [2:0]  norm_shift;
     logic [7:0]  pulse_width;
+    logic [1:0]  fit_span_log2;  // peak fit through c-k, c, c+k with k = 2^fit_span_log2
   } settings_t;
 
   typedef struct packed {
@@ -165,6 +183,7 @@ package npa_pkg;
     logic                    last;   // n == L+R-1
     logic                    ovr;    // overrange in the shot, on the last slot only
     logic                    clamp;  // delay clamped in this record, on the last slot only
+    logic                    norm;   // aperture gain of this beam's law, set by dgen
   } slot_tag_t;
 
   // RECORD DESCRIPTOR
@@ -197,6 +216,7 @@ package npa_pkg;
   localparam logic [AxiAw-1:0] RegId = 23'h00_0000;
   localparam logic [AxiAw-1:0] RegParam0 = 23'h00_0004;
   localparam logic [AxiAw-1:0] RegParam1 = 23'h00_0008;
+  localparam logic [AxiAw-1:0] RegParam2 = 23'h00_000C;
   localparam logic [AxiAw-1:0] RegCtrl = 23'h00_0010;
   localparam logic [AxiAw-1:0] RegCmd = 23'h00_0014;
   localparam logic [AxiAw-1:0] RegStatus = 23'h00_0018;
@@ -222,9 +242,10 @@ package npa_pkg;
   localparam logic [AxiAw-1:0] RegDcShift = 23'h00_0110;
   localparam logic [AxiAw-1:0] RegNormShift = 23'h00_0114;
   localparam logic [AxiAw-1:0] RegPulseWidth = 23'h00_0118;
+  localparam logic [AxiAw-1:0] RegFitSpan = 23'h00_011C;
   localparam logic [AxiAw-1:0] RegFirA = 23'h00_1000;  // 32 words
   localparam logic [AxiAw-1:0] RegFirB = 23'h00_1080;  // 32 words
-  localparam logic [AxiAw-1:0] RegHilbert = 23'h00_1100;  // 8 words
+  localparam logic [AxiAw-1:0] RegHilbert = 23'h00_1100;  // hil_coefs(CLK_PER_SAMPLE) words, at most 32
   localparam logic [AxiAw-1:0] RegTcg = 23'h00_1200;  // 16 points of two words
   localparam logic [AxiAw-1:0] RegGainTrim = 23'h00_1400;  // one word per channel
   localparam logic [AxiAw-1:0] RegSeqTable0 = 23'h00_2000;  // 256 words
@@ -257,10 +278,5 @@ package npa_pkg;
   localparam int unsigned IrqSwap = 5;
   localparam int unsigned IrqCommit = 6;
   localparam int unsigned IrqAbortEnd = 7;
-
-  // Default Hilbert coefficients q1, q3, .. q15, LSB 2^-15
-  localparam logic signed [HilCoefs-1:0][CoefW-1:0] HilDefault = {
-    16'sd124, 16'sd253, 16'sd539, 16'sd1044, 16'sd1877, 16'sd3319, 16'sd6415, 16'sd20676
-  };
 
 endpackage

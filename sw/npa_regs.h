@@ -7,6 +7,7 @@
 #define NPA_ID               0x000u
 #define NPA_PARAM0           0x004u
 #define NPA_PARAM1           0x008u
+#define NPA_PARAM2           0x00Cu
 #define NPA_CTRL             0x010u
 #define NPA_CMD              0x014u
 #define NPA_STATUS           0x018u
@@ -36,9 +37,10 @@
 #define NPA_DC_SHIFT         0x110u
 #define NPA_NORM_SHIFT       0x114u
 #define NPA_PULSE_WIDTH      0x118u
+#define NPA_FIT_SPAN         0x11Cu
 #define NPA_FIR_A(j)         (0x1000u + 4u * (uint32_t)(j))
 #define NPA_FIR_B(j)         (0x1080u + 4u * (uint32_t)(j))
-#define NPA_HILBERT(k)       (0x1100u + 4u * (uint32_t)(k))
+#define NPA_HILBERT(k)       (0x1100u + 4u * (uint32_t)(k))  /* k below NPA_N_H(cps) */
 #define NPA_TCG_POS(j)       (0x1200u + 8u * (uint32_t)(j))
 #define NPA_TCG_SLOPE(j)     (0x1204u + 8u * (uint32_t)(j))
 #define NPA_GAIN_TRIM(i)     (0x1400u + 4u * (uint32_t)(i))
@@ -49,6 +51,15 @@
 #define NPA_LAW_KNOT(l, k, i) (NPA_LAW_BASE(l) + 8u * (128u * (uint32_t)(k) + (uint32_t)(i)))
 #define NPA_LAW_TXAP(l, i)   (NPA_LAW_BASE(l) + 0x2000u + 4u * (uint32_t)(i))
 #define NPA_LAW_HDR(l, w)    (NPA_LAW_BASE(l) + 0x2200u + 4u * (uint32_t)(w))
+
+/* LAW HEADER WORDS */
+#define NPA_HDR_KNOT_POS(j)  (j)  /* P_2j at 15:0, P_2j+1 at 31:16 */
+#define NPA_HDR_APERTURE     4
+#define NPA_HDR_GROWTH       5
+#define NPA_HDR_HALF_MAX     6
+#define NPA_HDR_GROWTH_START 7
+#define NPA_HDR_GATE_POS(g)  (8 + 2 * (g))
+#define NPA_HDR_GATE_CFG(g)  (9 + 2 * (g))
 
 /* FIELDS */
 #define NPA_CTRL_TRIG_EXT    (1u << 0)
@@ -94,16 +105,30 @@
 
 #define NPA_SEQ_ENTRY(tx, rx) (((uint32_t)(tx) & 0xFFu) | (((uint32_t)(rx) & 0xFFu) << 8))
 
+#define NPA_PARAM2_R(v)      ((v) & 0xFFu)
+#define NPA_PARAM2_N_H(v)    (((v) >> 8) & 0x3Fu)
+
+#define NPA_FIT_SPAN_MASK    0x3u  /* fit through c-k, c, c+k with k = 1 << FIT_SPAN */
+
+#define NPA_HDR_GROWTH_START_MASK 0x1FFFFu  /* signed n_g, record samples */
+#define NPA_HDR_NORM              (1u << 31)
+
+#define NPA_GROWTH_START(ng, norm) \
+  (((uint32_t)(ng) & NPA_HDR_GROWTH_START_MASK) | (((uint32_t)(norm) & 1u) << 31))
+
 #define NPA_TXAP(delay, en, apod) \
   (((uint32_t)(delay) & 0xFFFu) | (((uint32_t)(en) & 1u) << 12) | \
    (((uint32_t)(apod) & 0x3FFu) << 16))
 
 /* FIXED NUMBERS */
-#define NPA_R             47
+/* The Hilbert length, the roll and START_MIN follow the build's CLK_PER_SAMPLE (2 to 8). */
+#define NPA_N_H(cps)         ((cps) <= 3 ? 32u : (cps) <= 7 ? 16u : 8u)
+#define NPA_HIL_DELAY(cps)   (2u * NPA_N_H(cps) - 1u)
+#define NPA_R(cps)           (32u + NPA_HIL_DELAY(cps))
+#define NPA_START_MIN(cps)   NPA_R(cps)
 #define NPA_D_MIN         8
 #define NPA_G             32
 #define NPA_T_SETUP       64
-#define NPA_START_MIN     47
 #define NPA_T_TX          2
 #define NPA_TX_WINDOW     4096
 #define NPA_T_DRAIN       512
