@@ -49,12 +49,16 @@ module npa_chan_lane
   localparam logic signed [RoundW-1:0] SampleMax = RoundW'(2 ** (SampleW - 1) - 1);
   localparam logic signed [RoundW-1:0] SampleMin = -RoundW'(2 ** (SampleW - 1));
 
-  // ADC WORD
+  // ADC WORD AND GAIN
+  // The gain trim is taken with the strobe, like the DC shift, so a commit between a strobe and
+  // its multiply cannot give one sample a new gain and an old DC shift.
   logic signed [SampleW-1:0] x16_q;
+  logic        [       15:0] gain_q;
 
   always_ff @(posedge clk_i) begin
     if (strobe_i) begin
-      x16_q <= $signed(SampleW'(adc_i) << (SampleW - ADC_W));
+      x16_q  <= $signed(SampleW'(adc_i) << (SampleW - ADC_W));
+      gain_q <= gain_i;
     end
   end
 
@@ -96,7 +100,7 @@ module npa_chan_lane
 
   always_ff @(posedge clk_i) begin
     if (mul_valid_i) begin
-      trim_q <= TrimW'(dc_out_q) * TrimW'($signed({1'b0, gain_i}));
+      trim_q <= TrimW'(dc_out_q) * TrimW'($signed({1'b0, gain_q}));
     end
   end
 

@@ -1,15 +1,18 @@
-// Register file with settings shadow and commit, sweep swap, events and interrupt.
+// Register file with address decode, control registers, sweep swap and law memory.
 `include "npa_assert.svh"
 
 module npa_regs
   import npa_pkg::*;
+  import npa_regs_pkg::*;
 #(
     parameter int unsigned NCH            = 64,
     parameter int unsigned CLK_PER_SAMPLE = 4,
     parameter int unsigned NBEAM          = 4,
     parameter int unsigned ADC_W          = 12,
     parameter int unsigned DLY_DEPTH      = 1024,
-    parameter int unsigned NLAW           = 256
+    parameter int unsigned NLAW           = 256,
+
+    localparam int unsigned NumHil = hil_coefs(CLK_PER_SAMPLE)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,7 +41,7 @@ module npa_regs
     output sweep_cfg_t                            sweep_o,
     output logic       [  FirHalf-1:0][CoefW-1:0] fir_a_o,
     output logic       [  FirHalf-1:0][CoefW-1:0] fir_b_o,
-    output logic       [ HilCoefs-1:0][CoefW-1:0] hilbert_o,
+    output logic       [   NumHil-1:0][CoefW-1:0] hilbert_o,
     output tcg_point_t [TcgPoints-1:0]            tcg_o,
     output logic       [      NCH-1:0][     15:0] gain_trim_o,
     output logic                                  trig_ext_en_o,
@@ -90,72 +93,12 @@ module npa_regs
     output logic                 irq_o
 );
 
-  localparam int unsigned ErrBits = 9;
-  localparam int unsigned IrqBits = 8;
-  localparam int unsigned NumCnt = 7;
-  localparam int unsigned IdxW = 7;
-
-  localparam logic [15:0] StartMinValue = 16'(StartMin);
-  localparam logic [14:0] RecLenMinValue = 15'(RecLenMin);
-  localparam logic [14:0] RecLenMaxValue = 15'(RecLenMax);
+  localparam int unsigned RollR = roll(CLK_PER_SAMPLE);
   localparam logic [8:0] SeqLenMax = 9'(NLAW);
 
   localparam logic [31:0] Param0 = {11'd0, 5'(ADC_W), 4'(NBEAM), 4'(CLK_PER_SAMPLE), 8'(NCH)};
   localparam logic [31:0] Param1 = {7'd0, 9'(NLAW), 16'(DLY_DEPTH)};
-
-  localparam settings_t SettingsReset = '{
-      start_delay: StartMinValue,
-      rec_len: RecLenMinValue,
-      decim: 5'd1,
-      env_mode: 1'b0,
-      dc_shift: 4'd0,
-      norm_shift: 3'($clog2(NCH)),
-      pulse_width: 8'd8
-  };
-
-  // Counter order in the map, 0x040 upwards
-  typedef enum logic [2:0] {
-    CntOverrun  = 3'd0,
-    CntTrunc    = 3'd1,
-    CntLost     = 3'd2,
-    CntGateDrop = 3'd3,
-    CntShots    = 3'd4,
-    CntSweeps   = 3'd5,
-    CntSkipped  = 3'd6
-  } cnt_e;
-
-  typedef enum logic [4:0] {
-    SelNone,
-    SelId,
-    SelParam0,
-    SelParam1,
-    SelCtrl,
-    SelCmd,
-    SelStatus,
-    SelErr,
-    SelIrqStatus,
-    SelIrqEnable,
-    SelOvrCh,
-    SelCnt,
-    SelPrf,
-    SelWdog,
-    SelSweepNext,
-    SelSweepActive,
-    SelStartDelay,
-    SelRecLen,
-    SelDecim,
-    SelMode,
-    SelDcShift,
-    SelNormShift,
-    SelPulseWidth,
-    SelFirA,
-    SelFirB,
-    SelHilbert,
-    SelTcgPos,
-    SelTcgSlope,
-    SelGainTrim,
-    SelMem
-  } reg_sel_e;
+  localparam logic [31:0] Param2 = {18'd0, 6'(NumHil), 8'(RollR)};
 
   // AXI FRONT END
   logic               req_valid;
@@ -198,9 +141,9 @@ module npa_regs
   );
 
   // ADDRESS DECODE
-  reg_sel_e             sel;
-  logic     [ IdxW-1:0] idx;
-  logic     [AxiAw-3:0] word_addr;
+  reg_sel_e               sel;
+  logic     [RegIdxW-1:0] idx;
+  logic     [  AxiAw-3:0] word_addr;
 
   assign word_addr = req_addr[AxiAw-1:2];
 
@@ -211,31 +154,32 @@ module npa_regs
       sel = SelMem;
     end else if (req_addr[AxiAw-2:7] == 'h20) begin
       sel = SelFirA;
-      idx = IdxW'(req_addr[6:2]);
+      idx = RegIdxW'(req_addr[6:2]);
     end else if (req_addr[AxiAw-2:7] == 'h21) begin
       sel = SelFirB;
-      idx = IdxW'(req_addr[6:2]);
-    end else if (req_addr[AxiAw-2:5] == 'h88) begin
-      sel = SelHilbert;
-      idx = IdxW'(req_addr[4:2]);
+      idx = RegIdxW'(req_addr[6:2]);
+    end else if (req_addr[AxiAw-2:7] == 'h22) begin
+      idx = RegIdxW'(req_addr[6:2]);
+      sel = 32'(idx) < NumHil ? SelHilbert : SelNone;
     end else if (req_addr[AxiAw-2:7] == 'h24) begin
       sel = req_addr[2] ? SelTcgSlope : SelTcgPos;
-      idx = IdxW'(req_addr[6:3]);
+      idx = RegIdxW'(req_addr[6:3]);
     end else if (req_addr[AxiAw-2:9] == 'hA) begin
       idx = req_addr[8:2];
       sel = 32'(idx) < NCH ? SelGainTrim : SelNone;
     end else if (req_addr[AxiAw-2:6] == '0 && req_addr[5:4] == 2'b11) begin
       sel = SelOvrCh;
-      idx = IdxW'(req_addr[3:2]);
+      idx = RegIdxW'(req_addr[3:2]);
     end else if (word_addr >= RegCntOverrun[AxiAw-1:2] && word_addr <= RegCntSkipped[AxiAw-1:2])
     begin
       sel = SelCnt;
-      idx = IdxW'(req_addr[4:2]);
+      idx = RegIdxW'(req_addr[4:2]);
     end else begin
       case (word_addr)
         RegId[AxiAw-1:2]:          sel = SelId;
         RegParam0[AxiAw-1:2]:      sel = SelParam0;
         RegParam1[AxiAw-1:2]:      sel = SelParam1;
+        RegParam2[AxiAw-1:2]:      sel = SelParam2;
         RegCtrl[AxiAw-1:2]:        sel = SelCtrl;
         RegCmd[AxiAw-1:2]:         sel = SelCmd;
         RegStatus[AxiAw-1:2]:      sel = SelStatus;
@@ -253,6 +197,7 @@ module npa_regs
         RegDcShift[AxiAw-1:2]:     sel = SelDcShift;
         RegNormShift[AxiAw-1:2]:   sel = SelNormShift;
         RegPulseWidth[AxiAw-1:2]:  sel = SelPulseWidth;
+        RegFitSpan[AxiAw-1:2]:     sel = SelFitSpan;
         default:                   sel = SelNone;
       endcase
     end
@@ -371,270 +316,89 @@ module npa_regs
   assign sweep_o        = sweep_active_q;
 
   // SHADOWED SETTINGS
-  settings_t                             settings_shadow_q;
-  settings_t                             settings_active_q;
-  logic       [  FirHalf-1:0][CoefW-1:0] fir_a_shadow_q;
-  logic       [  FirHalf-1:0][CoefW-1:0] fir_a_active_q;
-  logic       [  FirHalf-1:0][CoefW-1:0] fir_b_shadow_q;
-  logic       [  FirHalf-1:0][CoefW-1:0] fir_b_active_q;
-  logic       [ HilCoefs-1:0][CoefW-1:0] hilbert_shadow_q;
-  logic       [ HilCoefs-1:0][CoefW-1:0] hilbert_active_q;
-  tcg_point_t [TcgPoints-1:0]            tcg_shadow_q;
-  tcg_point_t [TcgPoints-1:0]            tcg_active_q;
-  logic       [      NCH-1:0][     15:0] gain_shadow_q;
-  logic       [      NCH-1:0][     15:0] gain_active_q;
-  logic       [    AxiDw-1:0]            setting_word;
-  logic       [    AxiDw-1:0]            setting_merged;
-  logic                                  start_clamp;
+  logic [AxiDw-1:0] setting_rdata;
+  logic             start_clamp;
 
-  // Reads are padded to a power of two so that an index past NCH reads zero.
-  logic       [   MaxNch-1:0][     15:0] gain_padded;
+  npa_regs_shadow #(
+      .NCH           (NCH),
+      .CLK_PER_SAMPLE(CLK_PER_SAMPLE)
+  ) u_shadow (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (reg_write),
+      .sel_i        (sel),
+      .idx_i        (idx),
+      .wdata_i      (req_wdata),
+      .byte_mask_i  (byte_mask),
+      .rdata_o      (setting_rdata),
+      .start_clamp_o(start_clamp),
+      .commit_i     (commit_apply),
+      .settings_o   (settings_o),
+      .fir_a_o      (fir_a_o),
+      .fir_b_o      (fir_b_o),
+      .hilbert_o    (hilbert_o),
+      .tcg_o        (tcg_o),
+      .gain_trim_o  (gain_trim_o)
+  );
 
-  assign gain_padded = (MaxNch * 16)'(gain_shadow_q);
+  // ERRORS, INTERRUPTS AND COUNTERS
+  logic [AxiDw-1:0] event_rdata;
 
-  // Current value of the addressed setting, for byte merging
-  always_comb begin
-    case (sel)
-      SelStartDelay: setting_word = AxiDw'(settings_shadow_q.start_delay);
-      SelRecLen:     setting_word = AxiDw'(settings_shadow_q.rec_len);
-      SelDecim:      setting_word = AxiDw'(settings_shadow_q.decim);
-      SelMode:       setting_word = AxiDw'(settings_shadow_q.env_mode);
-      SelDcShift:    setting_word = AxiDw'(settings_shadow_q.dc_shift);
-      SelNormShift:  setting_word = AxiDw'(settings_shadow_q.norm_shift);
-      SelPulseWidth: setting_word = AxiDw'(settings_shadow_q.pulse_width);
-      SelFirA:       setting_word = AxiDw'(fir_a_shadow_q[idx[4:0]]);
-      SelFirB:       setting_word = AxiDw'(fir_b_shadow_q[idx[4:0]]);
-      SelHilbert:    setting_word = AxiDw'(hilbert_shadow_q[idx[2:0]]);
-      SelTcgPos:     setting_word = {tcg_shadow_q[idx[3:0]].gain, tcg_shadow_q[idx[3:0]].pos};
-      SelTcgSlope:   setting_word = tcg_shadow_q[idx[3:0]].slope;
-      SelGainTrim:   setting_word = AxiDw'(gain_padded[idx]);
-      default:       setting_word = '0;
-    endcase
-  end
-
-  assign setting_merged = merge(setting_word, req_wdata, byte_mask);
-  assign start_clamp = reg_write && sel == SelStartDelay && setting_merged[15:0] < StartMinValue;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settings_shadow_q <= SettingsReset;
-      settings_active_q <= SettingsReset;
-      fir_a_shadow_q    <= '0;
-      fir_a_active_q    <= '0;
-      fir_b_shadow_q    <= '0;
-      fir_b_active_q    <= '0;
-      fir_a_shadow_q[FirHalf-1] <= 16'd16384;
-      fir_a_active_q[FirHalf-1] <= 16'd16384;
-      fir_b_shadow_q[FirHalf-1] <= 16'd16384;
-      fir_b_active_q[FirHalf-1] <= 16'd16384;
-      hilbert_shadow_q  <= HilDefault;
-      hilbert_active_q  <= HilDefault;
-      for (int p = 0; p < TcgPoints; p++) begin
-        tcg_shadow_q[p] <= '{pos: (p == 0) ? 16'h0000 : 16'hFFFF, gain: 16'd256, slope: '0};
-        tcg_active_q[p] <= '{pos: (p == 0) ? 16'h0000 : 16'hFFFF, gain: 16'd256, slope: '0};
-      end
-      for (int ch = 0; ch < NCH; ch++) begin
-        gain_shadow_q[ch] <= 16'h4000;
-        gain_active_q[ch] <= 16'h4000;
-      end
-    end else begin
-      if (reg_write) begin
-        case (sel)
-          SelStartDelay: begin
-            settings_shadow_q.start_delay <= start_clamp ? StartMinValue : setting_merged[15:0];
-          end
-          SelRecLen: begin
-            if (setting_merged[14:0] < RecLenMinValue) begin
-              settings_shadow_q.rec_len <= RecLenMinValue;
-            end else if (setting_merged[14:0] > RecLenMaxValue) begin
-              settings_shadow_q.rec_len <= RecLenMaxValue;
-            end else begin
-              settings_shadow_q.rec_len <= setting_merged[14:0];
-            end
-          end
-          SelDecim: begin
-            if (setting_merged[4:0] == 5'd0) begin
-              settings_shadow_q.decim <= 5'd1;
-            end else if (setting_merged[4:0] > 5'd16) begin
-              settings_shadow_q.decim <= 5'd16;
-            end else begin
-              settings_shadow_q.decim <= setting_merged[4:0];
-            end
-          end
-          SelMode:      settings_shadow_q.env_mode <= setting_merged[0];
-          SelDcShift:   settings_shadow_q.dc_shift <= setting_merged[3:0];
-          SelNormShift: settings_shadow_q.norm_shift <= setting_merged[2:0];
-          SelPulseWidth: begin
-            settings_shadow_q.pulse_width <= setting_merged[7:0] == 8'd0 ? 8'd1 :
-                setting_merged[7:0];
-          end
-          SelFirA:      fir_a_shadow_q[idx[4:0]] <= setting_merged[15:0];
-          SelFirB:      fir_b_shadow_q[idx[4:0]] <= setting_merged[15:0];
-          SelHilbert:   hilbert_shadow_q[idx[2:0]] <= setting_merged[15:0];
-          SelTcgPos: begin
-            tcg_shadow_q[idx[3:0]].pos  <= setting_merged[15:0];
-            tcg_shadow_q[idx[3:0]].gain <= setting_merged[31:16];
-          end
-          SelTcgSlope:  tcg_shadow_q[idx[3:0]].slope <= setting_merged;
-          SelGainTrim:  gain_shadow_q[idx] <= setting_merged[15:0];
-          default:      ;
-        endcase
-      end
-
-      if (commit_apply) begin
-        settings_active_q <= settings_shadow_q;
-        fir_a_active_q    <= fir_a_shadow_q;
-        fir_b_active_q    <= fir_b_shadow_q;
-        hilbert_active_q  <= hilbert_shadow_q;
-        tcg_active_q      <= tcg_shadow_q;
-        gain_active_q     <= gain_shadow_q;
-      end
-    end
-  end
-
-  assign settings_o  = settings_active_q;
-  assign fir_a_o     = fir_a_active_q;
-  assign fir_b_o     = fir_b_active_q;
-  assign hilbert_o   = hilbert_active_q;
-  assign tcg_o       = tcg_active_q;
-  assign gain_trim_o = gain_active_q;
-
-  // ERRORS AND INTERRUPTS
-  logic [ErrBits-1:0] err_q;
-  logic [ErrBits-1:0] err_d;
-  logic [ErrBits-1:0] err_set;
-  logic [ErrBits-1:0] err_clear;
-  logic [IrqBits-1:0] irq_status_q;
-  logic [IrqBits-1:0] irq_status_d;
-  logic [IrqBits-1:0] irq_set;
-  logic [IrqBits-1:0] irq_clear;
-  logic [    NCH-1:0] ovr_q;
-  logic [    NCH-1:0] ovr_d;
-  logic [    NCH-1:0] ovr_clear;
-  logic [ MaxNch-1:0] ovr_clear_all;
-  logic [ MaxNch-1:0] ovr_wide;
-  logic               irq_q;
-
-  always_comb begin
-    err_set = '0;
-    err_set[ErrStrobe] = ev_strobe_err_i;
-    err_set[ErrClamp] = ev_clamp_i;
-    err_set[ErrTxCut] = ev_tx_cut_i;
-    err_set[ErrSkipBank] = ev_skip_bank_i;
-    err_set[ErrSkipSplit] = ev_skip_split_i;
-    err_set[ErrArmRefused] = ev_arm_refused_i;
-    err_set[ErrWdog] = ev_wdog_i;
-    err_set[ErrStartClamp] = start_clamp;
-    err_set[ErrOverrange] = |ovr_ch_i;
-
-    err_clear = (reg_write && sel == SelErr) ? ErrBits'(req_wdata & byte_mask) : '0;
-    irq_clear = (reg_write && sel == SelIrqStatus) ? IrqBits'(req_wdata & byte_mask) : '0;
-    ovr_clear_all = '0;
-    if (reg_write && sel == SelOvrCh) begin
-      ovr_clear_all[32*idx[1:0]+:32] = req_wdata & byte_mask;
-    end
-    ovr_clear            = ovr_clear_all[NCH-1:0];
-
-    // A clear and a new set of one bit in the same cycle leave it set.
-    err_d                = (err_q & ~err_clear) | err_set;
-    ovr_d                = (ovr_q & ~ovr_clear) | ovr_ch_i;
-
-    irq_set              = '0;
-    irq_set[IrqSweepEnd] = ev_sweep_end_i;
-    irq_set[IrqError]    = |(err_d & ~err_q);
-    irq_set[IrqOverrun]  = ev_overrun_i;
-    irq_set[IrqTrunc]    = ev_trunc_i;
-    irq_set[IrqGateDrop] = ev_gate_drop_i;
-    irq_set[IrqSwap]     = swap_apply;
-    irq_set[IrqCommit]   = commit_apply;
-    irq_set[IrqAbortEnd] = ev_abort_end_i;
-    irq_status_d         = (irq_status_q & ~irq_clear) | irq_set;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q        <= '0;
-      irq_status_q <= '0;
-      ovr_q        <= '0;
-      irq_q        <= 1'b0;
-    end else begin
-      err_q        <= err_d;
-      irq_status_q <= irq_status_d;
-      ovr_q        <= ovr_d;
-      irq_q        <= |(irq_status_d & irq_enable_d);
-    end
-  end
-
-  assign irq_o = irq_q;
-  assign ovr_wide = MaxNch'(ovr_q);
-
-  logic unused_ovr_clear;
-  assign unused_ovr_clear = ^ovr_clear_all;
-
-  // COUNTERS
-  logic [NumCnt-1:0]       cnt_inc;
-  logic [NumCnt-1:0][31:0] cnt_q;
-
-  always_comb begin
-    cnt_inc              = '0;
-    cnt_inc[CntOverrun]  = ev_overrun_i;
-    cnt_inc[CntTrunc]    = ev_trunc_i;
-    cnt_inc[CntLost]     = ev_lost_i;
-    cnt_inc[CntGateDrop] = ev_gate_drop_i;
-    cnt_inc[CntShots]    = ev_shot_i;
-    cnt_inc[CntSweeps]   = ev_sweep_end_i;
-    cnt_inc[CntSkipped]  = ev_skip_bank_i || ev_skip_split_i;
-  end
-
-  for (genvar c = 0; c < NumCnt; c++) begin : g_cnt
-    logic clear;
-
-    // Any write clears a counter, whatever its strobes.
-    assign clear = req_valid && req_write && sel == SelCnt && idx[2:0] == 3'(c);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cnt_q[c] <= '0;
-      end else if (clear) begin
-        cnt_q[c] <= 32'(cnt_inc[c]);
-      end else if (cnt_inc[c] && cnt_q[c] != '1) begin
-        cnt_q[c] <= cnt_q[c] + 32'd1;
-      end
-    end
-  end
+  npa_regs_events #(
+      .NCH(NCH)
+  ) u_events (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .write_i         (reg_write),
+      .sel_i           (sel),
+      .idx_i           (idx),
+      .wdata_i         (req_wdata),
+      .byte_mask_i     (byte_mask),
+      .irq_enable_d_i  (irq_enable_d),
+      .rdata_o         (event_rdata),
+      .swap_i          (swap_apply),
+      .commit_i        (commit_apply),
+      .start_clamp_i   (start_clamp),
+      .ev_overrun_i    (ev_overrun_i),
+      .ev_shot_i       (ev_shot_i),
+      .ev_skip_bank_i  (ev_skip_bank_i),
+      .ev_skip_split_i (ev_skip_split_i),
+      .ev_arm_refused_i(ev_arm_refused_i),
+      .ev_wdog_i       (ev_wdog_i),
+      .ev_abort_end_i  (ev_abort_end_i),
+      .ev_strobe_err_i (ev_strobe_err_i),
+      .ovr_ch_i        (ovr_ch_i),
+      .ev_clamp_i      (ev_clamp_i),
+      .ev_tx_cut_i     (ev_tx_cut_i),
+      .ev_trunc_i      (ev_trunc_i),
+      .ev_lost_i       (ev_lost_i),
+      .ev_gate_drop_i  (ev_gate_drop_i),
+      .ev_sweep_end_i  (ev_sweep_end_i),
+      .irq_o           (irq_o)
+  );
 
   // READ DATA
-  logic [NumCnt:0][31:0] cnt_padded;
-
-  assign cnt_padded = {32'd0, cnt_q};
-
   logic [AxiDw-1:0] reg_rdata;
 
   always_comb begin
     case (sel)
-      SelId:          reg_rdata = IdValue;
-      SelParam0:      reg_rdata = Param0;
-      SelParam1:      reg_rdata = Param1;
-      SelCtrl:        reg_rdata = ctrl_word;
+      SelId:                                  reg_rdata = IdValue;
+      SelParam0:                              reg_rdata = Param0;
+      SelParam1:                              reg_rdata = Param1;
+      SelParam2:                              reg_rdata = Param2;
+      SelCtrl:                                reg_rdata = ctrl_word;
       SelStatus: begin
         reg_rdata = {
           seq_pos_i, 9'd0, pipe_idle_i, commit_pending_q, swap_pending_q, seq_state_i, seq_armed_i
         };
       end
-      SelErr:         reg_rdata = AxiDw'(err_q);
-      SelIrqStatus:   reg_rdata = AxiDw'(irq_status_q);
-      SelIrqEnable:   reg_rdata = AxiDw'(irq_enable_q);
-      SelOvrCh:       reg_rdata = ovr_wide[32*idx[1:0]+:32];
-      SelCnt:         reg_rdata = cnt_padded[idx[2:0]];
-      SelPrf:         reg_rdata = prf_q;
-      SelWdog:        reg_rdata = wdog_q;
-      SelSweepNext:   reg_rdata = sweep_next_word;
-      SelSweepActive: reg_rdata = sweep_active_word;
-      SelStartDelay, SelRecLen, SelDecim, SelMode, SelDcShift, SelNormShift, SelPulseWidth,
-      SelFirA, SelFirB, SelHilbert, SelTcgPos, SelTcgSlope, SelGainTrim: begin
-        reg_rdata = setting_word;
-      end
-      default:        reg_rdata = '0;
+      SelErr, SelIrqStatus, SelOvrCh, SelCnt: reg_rdata = event_rdata;
+      SelIrqEnable:                           reg_rdata = AxiDw'(irq_enable_q);
+      SelPrf:                                 reg_rdata = prf_q;
+      SelWdog:                                reg_rdata = wdog_q;
+      SelSweepNext:                           reg_rdata = sweep_next_word;
+      SelSweepActive:                         reg_rdata = sweep_active_word;
+      default:                                reg_rdata = is_setting(sel) ? setting_rdata : '0;
     endcase
   end
 
@@ -701,21 +465,15 @@ module npa_regs
   // ASSERTIONS
   `NPA_ASSERT_INIT(nch_param_a, NCH >= 16 && NCH <= MaxNch)
   `NPA_ASSERT_INIT(nlaw_param_a, NLAW >= 32 && NLAW <= 256)
+  `NPA_ASSERT_INIT(roll_field_a, RollR < 256 && NumHil < 64)
   `NPA_ASSERT(one_response_a, !(reg_resp_q && mem_done))
   `NPA_ASSERT(no_swap_in_access_a, swap_apply |-> !mem_busy)
   `NPA_ASSERT(seq_len_range_a, 32'(sweep_next_q.seq_len) <= NLAW)
-  `NPA_ASSERT(irq_level_a, ##1 irq_o == |(irq_status_q & irq_enable_q))
-  `NPA_ASSERT(start_delay_range_a, settings_shadow_q.start_delay >= StartMinValue)
-  `NPA_ASSERT(
-      rec_len_range_a,
-      settings_shadow_q.rec_len >= RecLenMinValue && settings_shadow_q.rec_len <= RecLenMaxValue)
-  `NPA_ASSERT(decim_range_a, settings_shadow_q.decim >= 5'd1 && settings_shadow_q.decim <= 5'd16)
   `NPA_ASSERT(hold_at_boundary_a, cfg_hold_o |-> seq_boundary_i)
   `NPA_ASSERT_KNOWN(irq_known_a, irq_o)
   `NPA_ASSERT_KNOWN(cmd_known_a, {cmd_arm_o, cmd_disarm_o, cmd_abort_o, cfg_hold_o})
   `NPA_COVER(swap_c, swap_apply)
   `NPA_COVER(commit_c, commit_apply)
   `NPA_COVER(swap_waits_access_c, swap_pending_q && seq_boundary_i && mem_busy)
-  `NPA_COVER(counter_clear_and_inc_c, g_cnt[0].clear && cnt_inc[0])
 
 endmodule

@@ -1,4 +1,4 @@
-// Shot sequencer with trigger select, setup fetch, fire, slot issue, watchdog and abort.
+// Shot sequencer with arm control, setup, fire, record window, watchdog and abort.
 `include "npa_assert.svh"
 
 module npa_seq
@@ -76,151 +76,102 @@ module npa_seq
     output logic              ev_abort_end_o
 );
 
+  localparam int unsigned RollR = roll(CLK_PER_SAMPLE);
   localparam int unsigned BankLaws = NLAW / 2;
   localparam int unsigned LocalW = $clog2(BankLaws);
   localparam int unsigned BankBit = LocalW;
   localparam int unsigned PosW = 9;
   localparam int unsigned SetupCntW = $clog2(TSetup + 1);
   localparam int unsigned StrobeCntW = 18;  // strobes from the fire, S + L + R + D_MIN < 2^18
-  localparam int unsigned PendW = 16;
   localparam int unsigned TailW = $clog2(CLK_PER_SAMPLE) + 1;
-  localparam int unsigned TrigCntW = $clog2(TrigOutCycles);
-  localparam int unsigned StepW = 4;
   localparam int unsigned GapW = 32;
 
   localparam logic [SetupCntW-1:0] DecideCnt = SetupCntW'(1 + LawRdLat);
   localparam logic [SetupCntW-1:0] PushCnt = SetupCntW'(TSetup - 1);
   localparam logic [SetupCntW-1:0] LastSetupCnt = SetupCntW'(TSetup);
-  localparam logic signed [NIdxW-1:0] FirstN = -NIdxW'(Roll);
-  localparam logic [StepW-1:0] LastStep = StepW'(NBEAM);
-  localparam logic [BeamW-1:0] LastBeam = BeamW'(NBEAM - 1);
   localparam logic [TailW-1:0] TailStart = TailW'(NBEAM - 1);
 
-  // TRIGGER SOURCES
-  logic        trig_sync;
-  logic        trig_prev_q;
-  logic        ext_trig_q;
-  logic [31:0] timer_q;
-  logic [31:0] timer_d;
-  logic        timer_hit;
-  logic        trig_src;
-
-  npa_sync #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_trig_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (trig_i),
-      .q_o   (trig_sync)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trig_prev_q <= 1'b0;
-      ext_trig_q  <= 1'b0;
-    end else begin
-      trig_prev_q <= trig_sync;
-      ext_trig_q  <= trig_sync && !trig_prev_q;
-    end
-  end
-
   // STATE
-  seq_state_e                              state_q;
-  seq_state_e                              state_d;
-  logic                                    armed_q;
-  logic                                    armed_d;
-  logic                                    arm_pending_q;
-  logic                                    arm_pending_d;
-  logic        [      PosW-1:0]            pos_q;
-  logic        [      PosW-1:0]            pos_d;
-  logic        [ SetupCntW-1:0]            setup_cnt_q;
-  logic        [ SetupCntW-1:0]            setup_cnt_d;
-  logic        [StrobeCntW-1:0]            strobe_cnt_q;
-  logic        [StrobeCntW-1:0]            strobe_cnt_d;
-  logic        [StrobeCntW-1:0]            win_first_q;
-  logic        [StrobeCntW-1:0]            win_first_d;
-  logic        [StrobeCntW-1:0]            win_last_q;
-  logic        [StrobeCntW-1:0]            win_last_d;
-  logic signed [     NIdxW-1:0]            n_last_q;
-  logic signed [     NIdxW-1:0]            n_last_d;
-  logic                                    last_seen_q;
-  logic                                    last_seen_d;
-  logic        [     TailW-1:0]            tail_q;
-  logic        [     TailW-1:0]            tail_d;
-  logic        [      GapW-1:0]            gap_q;
-  logic        [      GapW-1:0]            gap_d;
+  seq_state_e                             state_q;
+  seq_state_e                             state_d;
+  logic                                   armed_q;
+  logic                                   armed_d;
+  logic                                   arm_pending_q;
+  logic                                   arm_pending_d;
+  logic        [      PosW-1:0]           pos_q;
+  logic        [      PosW-1:0]           pos_d;
+  logic        [ SetupCntW-1:0]           setup_cnt_q;
+  logic        [ SetupCntW-1:0]           setup_cnt_d;
+  logic        [StrobeCntW-1:0]           strobe_cnt_q;
+  logic        [StrobeCntW-1:0]           strobe_cnt_d;
+  logic        [StrobeCntW-1:0]           win_first_q;
+  logic        [StrobeCntW-1:0]           win_first_d;
+  logic        [StrobeCntW-1:0]           win_last_q;
+  logic        [StrobeCntW-1:0]           win_last_d;
+  logic signed [     NIdxW-1:0]           n_last_q;
+  logic signed [     NIdxW-1:0]           n_last_d;
+  logic                                   last_seen_q;
+  logic                                   last_seen_d;
+  logic        [     TailW-1:0]           tail_q;
+  logic        [     TailW-1:0]           tail_d;
+  logic        [      GapW-1:0]           gap_q;
+  logic        [      GapW-1:0]           gap_d;
 
-  // SETUP FETCH
-  logic                                    seq_rd_q;
-  logic                                    seq_rd_d;
-  logic        [      LawW-1:0]            tx_law_q;
-  logic        [      LawW-1:0]            tx_law_d;
-  logic        [  MaxNbeam-1:0][ LawW-1:0] rx_law_q;
-  logic        [  MaxNbeam-1:0][ LawW-1:0] rx_law_d;
-  logic                                    setup_start_q;
-  logic                                    setup_start_d;
-  logic                                    fetch_q;
-  logic                                    fetch_d;
-  logic        [     StepW-1:0]            step_q;
-  logic        [     StepW-1:0]            step_d;
-  logic        [  LawRdLat-1:0]            hdr_pipe_q;
-  logic        [  LawRdLat-1:0]            hdr_pipe_d;
-  logic        [  LawRdLat-1:0][BeamW-1:0] hdr_beam_pipe_q;
-  logic        [  LawRdLat-1:0]            txap_pipe_q;
-  logic        [  LawRdLat-1:0]            txap_pipe_d;
-  logic        [  LawRdLat-1:0]            txap_tx_pipe_q;
-  logic        [  LawRdLat-1:0][BeamW-1:0] txap_beam_pipe_q;
-  rec_desc_t                               desc_q;
-  rec_desc_t                               desc_d;
-  logic                                    desc_valid_q;
-  logic                                    desc_valid_d;
-  logic                                    desc_pushed_q;
-  logic                                    desc_pushed_d;
+  // SETUP
+  logic                                   seq_rd_q;
+  logic                                   seq_rd_d;
+  logic        [      LawW-1:0]           tx_law_q;
+  logic        [      LawW-1:0]           tx_law_d;
+  logic        [  MaxNbeam-1:0][LawW-1:0] rx_law_q;
+  logic        [  MaxNbeam-1:0][LawW-1:0] rx_law_d;
+  logic                                   setup_start_q;
+  logic                                   setup_start_d;
+  rec_desc_t                              desc_q;
+  rec_desc_t                              desc_d;
+  logic                                   desc_valid_q;
+  logic                                   desc_valid_d;
+  logic                                   desc_pushed_q;
+  logic                                   desc_pushed_d;
 
-  // FIRE AND TRIGGER OUT
-  logic                                    fire_q;
-  logic                                    fire_d;
-  logic        [     WallW-1:0]            fire_wall_q;
-  logic        [     WallW-1:0]            fire_wall_d;
-  logic                                    trig_out_q;
-  logic        [  TrigCntW-1:0]            trig_cnt_q;
-
-  // SLOT ISSUE
-  logic        [     PendW-1:0]            pend_q;
-  logic        [     PendW-1:0]            pend_d;
-  logic                                    slot_valid_q;
-  logic                                    slot_valid_d;
-  slot_tag_t                               slot_q;
-  slot_tag_t                               slot_d;
-  logic signed [     NIdxW-1:0]            n_next_q;
-  logic signed [     NIdxW-1:0]            n_next_d;
-  logic                                    abort_mark_q;
-  logic                                    abort_mark_d;
-  logic                                    sweep_mark_q;
-  logic                                    sweep_mark_d;
-  logic                                    ovr_window_q;
-  logic                                    ovr_window_d;
-  logic                                    ovr_acc_q;
-  logic                                    ovr_acc_d;
-  logic                                    ovr_now;
+  // FIRE AND MARKERS
+  logic                                   fire_q;
+  logic                                   fire_d;
+  logic        [     WallW-1:0]           fire_wall_q;
+  logic        [     WallW-1:0]           fire_wall_d;
+  logic                                   abort_mark;
+  logic                                   sweep_mark;
 
   // EVENTS
-  logic                                    ev_overrun_d;
-  logic                                    ev_shot_d;
-  logic                                    ev_skip_bank_d;
-  logic                                    ev_skip_split_d;
-  logic                                    ev_arm_refused_d;
-  logic                                    ev_wdog_d;
-  logic                                    ev_abort_end_d;
+  logic                                   ev_overrun_d;
+  logic                                   ev_shot_d;
+  logic                                   ev_skip_bank_d;
+  logic                                   ev_skip_split_d;
+  logic                                   ev_arm_refused_d;
+  logic                                   ev_wdog_d;
+  logic                                   ev_abort_end_d;
 
-  logic                                    unused_inputs;
+  logic                                   unused_inputs;
   assign unused_inputs = ^{settings_i.decim, settings_i.env_mode, settings_i.dc_shift,
-                           settings_i.norm_shift, settings_i.pulse_width, sweep_i.table_sel};
+                           settings_i.norm_shift, settings_i.pulse_width,
+                           settings_i.fit_span_log2, sweep_i.table_sel};
 
-  // INTERNAL TIMER
-  assign timer_hit = armed_q && !trig_ext_en_i && prf_period_i != '0 && timer_q >= prf_period_i;
-  assign trig_src = trig_ext_en_i ? ext_trig_q : timer_hit;
+  // TRIGGER SOURCES
+  logic trig_src;
+  logic arm_go;
+
+  npa_seq_trig u_trig (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .trig_i       (trig_i),
+      .trig_ext_en_i(trig_ext_en_i),
+      .prf_period_i (prf_period_i),
+      .armed_i      (armed_q),
+      .restart_i    (arm_go),
+      .trig_o       (trig_src),
+      .fire_i       (fire_q),
+      .trig_out_en_i(trig_out_en_i),
+      .trig_out_o   (trig_o)
+  );
 
   // ENTRY CHECK
   logic [LawW-1:0] entry_tx;
@@ -243,7 +194,6 @@ module npa_seq
   logic busy;
   logic idle_like;
   logic cmd_any;
-  logic arm_go;
   logic trig_now;
   logic wdog_hit;
   logic abort_now;
@@ -280,8 +230,8 @@ module npa_seq
     desc_pushed_d    = desc_pushed_q || desc_valid_q;
     fire_d           = 1'b0;
     fire_wall_d      = fire_wall_q;
-    abort_mark_d     = abort_mark_q;
-    sweep_mark_d     = sweep_mark_q;
+    abort_mark       = 1'b0;
+    sweep_mark       = 1'b0;
     ev_overrun_d     = 1'b0;
     ev_shot_d        = 1'b0;
     ev_skip_bank_d   = 1'b0;
@@ -312,7 +262,7 @@ module npa_seq
     if (abort_now) begin
       // Abort or watchdog
       if (busy && (desc_pushed_q || desc_valid_q) && !last_seen_q) begin
-        abort_mark_d = 1'b1;
+        abort_mark = 1'b1;
       end
       ev_wdog_d      = wdog_hit;
       armed_d        = 1'b0;
@@ -355,7 +305,7 @@ module npa_seq
             if (entry_split || entry_bank_bad) begin
               ev_skip_split_d = entry_split;
               ev_skip_bank_d  = entry_bank_bad;
-              sweep_mark_d    = sweep_mark_q || entry_last;
+              sweep_mark      = entry_last;
               state_d         = SeqIdle;
             end else begin
               setup_start_d = 1'b1;
@@ -427,128 +377,66 @@ module npa_seq
       seq_rd_d = 1'b1;
       desc_pushed_d = 1'b0;
       last_seen_d = 1'b0;
-      win_first_d = StrobeCntW'(settings_i.start_delay) + StrobeCntW'(DMin) - StrobeCntW'(Roll);
+      win_first_d = StrobeCntW'(settings_i.start_delay) + StrobeCntW'(DMin) - StrobeCntW'(RollR);
       win_last_d    = StrobeCntW'(settings_i.start_delay) + StrobeCntW'(settings_i.rec_len) +
-          StrobeCntW'(Roll + DMin - 1);
-      n_last_d = NIdxW'(settings_i.rec_len) + NIdxW'(Roll - 1);
+          StrobeCntW'(RollR + DMin - 1);
+      n_last_d = NIdxW'(settings_i.rec_len) + NIdxW'(RollR - 1);
       desc_d = '0;
     end
   end
 
-  // SETUP FETCH SEQUENCE
-  // Step s reads the header of beam s and the transmit row (s = 0) or the apodization row of
-  // beam s - 1, so NBEAM + 1 steps cover every row.
-  assign hdr_rd_valid_o  = fetch_q && step_q < LastStep;
-  assign hdr_rd_law_o    = rx_law_q[step_q[BeamW-1:0]];
-  assign txap_rd_valid_o = fetch_q;
-  assign txap_rd_law_o   = step_q == '0 ? tx_law_q : rx_law_q[BeamW'(step_q - 1'b1)];
-
-  always_comb begin
-    fetch_d     = fetch_q;
-    step_d      = step_q;
-    hdr_pipe_d  = {hdr_pipe_q[LawRdLat-2:0], hdr_rd_valid_o};
-    txap_pipe_d = {txap_pipe_q[LawRdLat-2:0], txap_rd_valid_o};
-    if (setup_start_d) begin
-      fetch_d = 1'b1;
-      step_d  = '0;
-    end else if (fetch_q) begin
-      step_d  = step_q + 1'b1;
-      fetch_d = step_q != LastStep;
-    end
-    if (abort_now) begin
-      fetch_d     = 1'b0;
-      hdr_pipe_d  = '0;
-      txap_pipe_d = '0;
-    end
-  end
-
-  assign setup_hdr_valid_o  = hdr_pipe_q[LawRdLat-1];
-  assign setup_hdr_beam_o   = hdr_beam_pipe_q[LawRdLat-1];
-  assign setup_hdr_o        = decode_header(hdr_rd_data_i);
-  assign setup_txap_valid_o = txap_pipe_q[LawRdLat-1];
-  assign setup_txap_tx_o    = txap_tx_pipe_q[LawRdLat-1];
-  assign setup_txap_beam_o  = txap_beam_pipe_q[LawRdLat-1];
-  assign setup_txap_o       = txap_rd_data_i;
+  // SETUP FETCH
+  npa_seq_fetch #(
+      .NCH  (NCH),
+      .NBEAM(NBEAM)
+  ) u_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (setup_start_d),
+      .abort_i           (abort_now),
+      .tx_law_i          (tx_law_q),
+      .rx_law_i          (rx_law_q),
+      .hdr_rd_valid_o    (hdr_rd_valid_o),
+      .hdr_rd_law_o      (hdr_rd_law_o),
+      .hdr_rd_data_i     (hdr_rd_data_i),
+      .txap_rd_valid_o   (txap_rd_valid_o),
+      .txap_rd_law_o     (txap_rd_law_o),
+      .txap_rd_data_i    (txap_rd_data_i),
+      .setup_hdr_valid_o (setup_hdr_valid_o),
+      .setup_hdr_beam_o  (setup_hdr_beam_o),
+      .setup_hdr_o       (setup_hdr_o),
+      .setup_txap_valid_o(setup_txap_valid_o),
+      .setup_txap_tx_o   (setup_txap_tx_o),
+      .setup_txap_beam_o (setup_txap_beam_o),
+      .setup_txap_o      (setup_txap_o)
+  );
 
   // SLOT ISSUE
-  // Each window strobe queues one sample, and a sample is issued as NBEAM slots on
-  // consecutive cycles, so a strobe that comes early keeps the record framing.
-  logic sample_open;
-  logic [PendW-1:0] pend_total;
+  npa_seq_slot #(
+      .CLK_PER_SAMPLE(CLK_PER_SAMPLE),
+      .NBEAM         (NBEAM)
+  ) u_slot (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fire_i      (fire_now),
+      .win_strobe_i(win_strobe),
+      .last_seen_i (last_seen_q),
+      .n_last_i    (n_last_q),
+      .abort_i     (abort_now),
+      .abort_mark_i(abort_mark),
+      .sweep_mark_i(sweep_mark),
+      .ovr_strobe_i(ovr_strobe_i),
+      .slot_valid_o(slot_valid_o),
+      .slot_tag_o  (slot_tag_o)
+  );
 
-  assign sample_open = slot_valid_q && slot_q.kind == SlotData && slot_q.beam != LastBeam;
-  assign pend_total  = pend_q + PendW'(win_strobe);
-
-  always_comb begin
-    pend_d       = pend_total;
-    slot_valid_d = 1'b0;
-    slot_d       = slot_q;
-    n_next_d     = n_next_q;
-
-    if (sample_open) begin
-      slot_valid_d = 1'b1;
-      slot_d.beam  = slot_q.beam + 1'b1;
-    end else if (pend_total != '0) begin
-      pend_d       = pend_total - 1'b1;
-      slot_valid_d = 1'b1;
-      slot_d       = '0;
-      slot_d.kind  = SlotData;
-      slot_d.n     = n_next_q;
-      slot_d.first = n_next_q == FirstN;
-      slot_d.last  = n_next_q == n_last_q;
-      n_next_d     = n_next_q + 1'b1;
-    end else if (sweep_mark_q) begin
-      slot_valid_d = 1'b1;
-      slot_d       = '0;
-      slot_d.kind  = SlotSweepEnd;
-    end else if (abort_mark_q) begin
-      slot_valid_d = 1'b1;
-      slot_d       = '0;
-      slot_d.kind  = SlotAbort;
-    end
-    if (fire_now) begin
-      n_next_d = FirstN;
-    end
-  end
-
-  // The overrange flag covers the strobes from F to the last formed sample. It is collected
-  // from the fire cycle to one cycle after the last strobe, so it holds whether the flag comes
-  // with the strobe or one cycle later, and the first beam's last slot takes it directly.
-  assign ovr_now = ovr_strobe_i && (ovr_window_q || fire_now);
-
-  always_comb begin
-    ovr_window_d = ovr_window_q && !last_seen_q;
-    ovr_acc_d    = ovr_acc_q || ovr_now;
-    if (fire_now) begin
-      ovr_window_d = 1'b1;
-      ovr_acc_d    = ovr_now;
-    end
-    if (abort_now) begin
-      ovr_window_d = 1'b0;
-    end
-  end
-
-  always_comb begin
-    slot_tag_o     = slot_q;
-    slot_tag_o.ovr = slot_q.kind == SlotData && slot_q.last && (ovr_acc_q || ovr_now);
-  end
-
-  // WATCHDOG GAP AND TIMER
+  // WATCHDOG GAP
   always_comb begin
     gap_d = gap_q;
     if (strobe_i) begin
       gap_d = '0;
     end else if (gap_q != '1) begin
       gap_d = gap_q + 1'b1;
-    end
-
-    timer_d = timer_q;
-    if (arm_go || !armed_q || prf_period_i == '0) begin
-      timer_d = 32'd1;
-    end else if (timer_hit) begin
-      timer_d = 32'd1;
-    end else begin
-      timer_d = timer_q + 32'd1;
     end
   end
 
@@ -567,31 +455,15 @@ module npa_seq
       last_seen_q      <= 1'b0;
       tail_q           <= '0;
       gap_q            <= '0;
-      timer_q          <= 32'd1;
       seq_rd_q         <= 1'b0;
       tx_law_q         <= '0;
       rx_law_q         <= '0;
       setup_start_q    <= 1'b0;
-      fetch_q          <= 1'b0;
-      step_q           <= '0;
-      hdr_pipe_q       <= '0;
-      hdr_beam_pipe_q  <= '0;
-      txap_pipe_q      <= '0;
-      txap_tx_pipe_q   <= '0;
-      txap_beam_pipe_q <= '0;
       desc_q           <= '0;
       desc_valid_q     <= 1'b0;
       desc_pushed_q    <= 1'b0;
       fire_q           <= 1'b0;
       fire_wall_q      <= '0;
-      pend_q           <= '0;
-      slot_valid_q     <= 1'b0;
-      slot_q           <= '0;
-      n_next_q         <= '0;
-      abort_mark_q     <= 1'b0;
-      sweep_mark_q     <= 1'b0;
-      ovr_window_q     <= 1'b0;
-      ovr_acc_q        <= 1'b0;
       ev_overrun_o     <= 1'b0;
       ev_shot_o        <= 1'b0;
       ev_skip_bank_o   <= 1'b0;
@@ -612,31 +484,15 @@ module npa_seq
       last_seen_q      <= last_seen_d;
       tail_q           <= tail_d;
       gap_q            <= gap_d;
-      timer_q          <= timer_d;
       seq_rd_q         <= seq_rd_d;
       tx_law_q         <= tx_law_d;
       rx_law_q         <= rx_law_d;
       setup_start_q    <= setup_start_d;
-      fetch_q          <= fetch_d;
-      step_q           <= step_d;
-      hdr_pipe_q       <= hdr_pipe_d;
-      hdr_beam_pipe_q  <= {hdr_beam_pipe_q[LawRdLat-2:0], step_q[BeamW-1:0]};
-      txap_pipe_q      <= txap_pipe_d;
-      txap_tx_pipe_q   <= {txap_tx_pipe_q[LawRdLat-2:0], step_q == '0};
-      txap_beam_pipe_q <= {txap_beam_pipe_q[LawRdLat-2:0], BeamW'(step_q - 1'b1)};
       desc_q           <= desc_d;
       desc_valid_q     <= desc_valid_d;
       desc_pushed_q    <= desc_pushed_d;
       fire_q           <= fire_d;
       fire_wall_q      <= fire_wall_d;
-      pend_q           <= pend_d;
-      slot_valid_q     <= slot_valid_d;
-      slot_q           <= slot_d;
-      n_next_q         <= n_next_d;
-      abort_mark_q     <= abort_mark_d && !(slot_valid_d && slot_d.kind == SlotAbort);
-      sweep_mark_q     <= sweep_mark_d && !(slot_valid_d && slot_d.kind == SlotSweepEnd);
-      ovr_window_q     <= ovr_window_d;
-      ovr_acc_q        <= ovr_acc_d;
       ev_overrun_o     <= ev_overrun_d;
       ev_shot_o        <= ev_shot_d;
       ev_skip_bank_o   <= ev_skip_bank_d;
@@ -652,23 +508,8 @@ module npa_seq
     end
   end
 
-  // TRIGGER OUT
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trig_out_q <= 1'b0;
-      trig_cnt_q <= '0;
-    end else if (fire_q && trig_out_en_i) begin
-      trig_out_q <= 1'b1;
-      trig_cnt_q <= TrigCntW'(TrigOutCycles - 1);
-    end else if (trig_out_q) begin
-      trig_out_q <= trig_cnt_q != '0;
-      trig_cnt_q <= trig_cnt_q - 1'b1;
-    end
-  end
-
   // OUTPUTS
   assign boundary_o     = idle_like && (pos_q == '0 || !armed_q);
-  assign trig_o         = trig_out_q;
   assign seq_rd_valid_o = seq_rd_q;
   assign seq_rd_addr_o  = LawW'(pos_q);
   assign setup_start_o  = setup_start_q;
@@ -677,7 +518,6 @@ module npa_seq
   assign desc_o         = desc_q;
   assign fire_o         = fire_q;
   assign fire_wall_o    = fire_wall_q;
-  assign slot_valid_o   = slot_valid_q;
   assign state_o        = state_q;
   assign armed_o        = armed_q;
   assign pos_o          = 16'(pos_q);
@@ -699,25 +539,20 @@ module npa_seq
   `NPA_ASSERT_INIT(setup_budget_a, 32'(DecideCnt) + 2 + MaxNbeam + LawRdLat < TSetup)
   `NPA_ASSERT_INIT(nlaw_param_a, NLAW >= 32 && NLAW <= 256)
   `NPA_ASSERT_INIT(lat_param_a, LawRdLat >= 2)
+  `NPA_ASSERT_INIT(window_width_a, 65535 + RecLenMax + RollR + DMin < (1 << StrobeCntW))
   // Two pushes a setup apart leave the downstream queues of two entries room for the second.
   `NPA_ASSERT(desc_gap_a, desc_valid_o |-> push_gap_q >= 16'(TSetup))
   `NPA_ASSERT(hold_armed_a, state_q == SeqHold |-> armed_q && pos_q == '0)
   `NPA_ASSERT(setup_start_in_setup_a, setup_start_o |-> state_q == SeqSetup)
   `NPA_ASSERT(fire_after_setup_a, fire_o |-> state_q == SeqAcquire)
-  `NPA_ASSERT(slot_beam_a,
-              slot_valid_o && slot_tag_o.kind == SlotData |-> 32'(slot_tag_o.beam) < NBEAM)
-  `NPA_ASSERT(pend_bound_a, pend_q != '1)
   `NPA_ASSERT(pos_range_a, armed_q |-> 32'(pos_q) < NLAW)
   `NPA_ASSERT(desc_in_setup_a, desc_valid_o |-> state_q == SeqSetup)
+  `NPA_ASSERT(window_start_a, accept |-> 32'(settings_i.start_delay) >= RollR)
   `NPA_ASSERT_KNOWN(state_known_a, state_q)
-  `NPA_ASSERT_KNOWN(slot_valid_known_a, slot_valid_o)
   `NPA_ASSERT_KNOWN(fire_known_a, fire_o)
   `NPA_COVER(overrun_c, ev_overrun_o)
   `NPA_COVER(hold_c, state_q == SeqHold)
   `NPA_COVER(skip_c, ev_skip_bank_o || ev_skip_split_o)
-  `NPA_COVER(abort_marker_c, slot_valid_o && slot_tag_o.kind == SlotAbort)
-  `NPA_COVER(sweep_marker_c, slot_valid_o && slot_tag_o.kind == SlotSweepEnd)
   `NPA_COVER(wdog_c, ev_wdog_o)
-  `NPA_COVER(early_strobe_c, pend_q > PendW'(1))
 
 endmodule

@@ -61,6 +61,7 @@ module npa_top
 );
 
   localparam int unsigned DlyAw = $clog2(DLY_DEPTH);
+  localparam int unsigned NumHil = hil_coefs(CLK_PER_SAMPLE);
 
   // RESET
   logic rst_n;
@@ -76,7 +77,7 @@ module npa_top
   sweep_cfg_t                                              sweep;
   logic        [    FirHalf-1:0][  CoefW-1:0]              fir_a;
   logic        [    FirHalf-1:0][  CoefW-1:0]              fir_b;
-  logic        [   HilCoefs-1:0][  CoefW-1:0]              hilbert;
+  logic        [     NumHil-1:0][  CoefW-1:0]              hilbert;
   tcg_point_t  [  TcgPoints-1:0]                           tcg;
   logic        [        NCH-1:0][       15:0]              gain_trim;
   logic                                                    trig_ext_en;
@@ -139,6 +140,7 @@ module npa_top
   logic                                                    beam_valid;
   slot_tag_t                                               beam_tag;
   logic        [BeamSampleW-1:0]                           beam_sample;
+  logic        [      WsumW-1:0]                           beam_wsum;
   logic                                                    env_valid;
   slot_tag_t                                               env_tag;
   logic        [       EnvW-1:0]                           env_gained;
@@ -402,12 +404,14 @@ module npa_top
       .win_i       (win),
       .beam_valid_o(beam_valid),
       .beam_tag_o  (beam_tag),
-      .beam_o      (beam_sample)
+      .beam_o      (beam_sample),
+      .beam_wsum_o (beam_wsum)
   );
 
   // ECHO PROCESSING
   npa_post #(
-      .NBEAM(NBEAM)
+      .NBEAM         (NBEAM),
+      .CLK_PER_SAMPLE(CLK_PER_SAMPLE)
   ) u_post (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -421,6 +425,7 @@ module npa_top
       .beam_valid_i  (beam_valid),
       .beam_tag_i    (beam_tag),
       .beam_i        (beam_sample),
+      .beam_wsum_i   (beam_wsum),
       .env_valid_o   (env_valid),
       .env_tag_o     (env_tag),
       .env_gained_o  (env_gained),
@@ -443,6 +448,7 @@ module npa_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .rec_len_i      (settings.rec_len),
+      .fit_span_log2_i(settings.fit_span_log2),
       .desc_valid_i   (desc_valid),
       .desc_i         (desc),
       .env_valid_i    (env_valid),
