@@ -50,8 +50,10 @@ module npa_dgen
   localparam int unsigned DlyAw = $clog2(DLY_DEPTH);
   localparam int unsigned BeamIdxW = (NBEAM > 1) ? $clog2(NBEAM) : 1;
   localparam int unsigned KnotCntW = KnotIdxW + 1;  // counts to KnotN once every knot is loaded
-  localparam int unsigned GrowW = 35;  // n * gr up to 16430 * (2^20 - 1)
-  localparam int unsigned GrowQuotW = GrowW - 16;
+  localparam int unsigned DepthW = 17;  // n - n_g up to 98,303 for any 16-bit n
+  localparam int unsigned GrowSplit = 10;  // growth bits in each partial product
+  localparam int unsigned PartW = DepthW + GrowSplit;
+  localparam int unsigned GrowQuotW = DepthW + 20 - 16;
   localparam int unsigned BaseW = 19;  // S + n - 2, signed
   localparam logic [BeamIdxW-1:0] LastBeam = BeamIdxW'(NBEAM - 1);
 
@@ -171,17 +173,20 @@ module npa_dgen
     end
   end
 
-  // APERTURE GROWTH
-  logic [GrowW-1:0] grow_q[NBEAM];
-  logic [GrowW-1:0] grow_cur;
+  // APERTURE DEPTH
+  // The growth term is a multiply rather than an accumulator, because n_g can lie up to 65,536
+  // samples before the first slot and an accumulator would need that product as its start.
+  logic signed [DepthW:0] depth_signed;
+  logic [DepthW-1:0] depth;
+  slot_tag_t slot_tag;
 
-  assign grow_cur = slot_tag_i.first ? '0 : grow_q[slot_beam];
+  assign depth_signed = (DepthW + 1)'(slot_tag_i.n)
+      - (DepthW + 1)'(aperture_q[slot_beam].growth_start);
+  assign depth = depth_signed[DepthW] ? '0 : depth_signed[DepthW-1:0];
 
-  always_ff @(posedge clk_i) begin
-    if (slot_data) begin
-      grow_q[slot_beam] <= slot_tag_i.n[NIdxW-1] ? grow_cur
-          : grow_cur + GrowW'(aperture_q[slot_beam].growth);
-    end
+  always_comb begin
+    slot_tag = slot_tag_i;
+    slot_tag.norm = slot_data && aperture_q[slot_beam].normalize;
   end
 
   // KNOT READ PORT
@@ -232,12 +237,13 @@ module npa_dgen
   assign knot_rd_law_o   = knot_rd_law_q;
   assign knot_rd_idx_o   = knot_rd_idx_q;
 
-  // STAGE 1: HALF-WIDTH AND BASE
-  logic                      st1_valid_q;
-  logic                      st1_data_q;
-  logic                      st1_load_q;
-  slot_tag_t                 st1_tag_q;
-  logic      [GrowQuotW-1:0] st1_grow_q;
+  // STAGE 1: GROWTH PRODUCT AND BASE
+  logic                   st1_valid_q;
+  logic                   st1_data_q;
+  logic                   st1_load_q;
+  slot_tag_t              st1_tag_q;
+  logic      [DepthW-1:0] st1_depth_q;
+  logic      [      19:0] st1_growth_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,43 +257,44 @@ module npa_dgen
 
   always_ff @(posedge clk_i) begin
     if (slot_valid_i) begin
-      st1_load_q <= knot_load;
-      st1_tag_q  <= slot_tag_i;
-      st1_grow_q <= grow_cur[GrowW-1:16];
+      st1_load_q   <= knot_load;
+      st1_tag_q    <= slot_tag;
+      st1_depth_q  <= depth;
+      st1_growth_q <= aperture_q[slot_beam].growth;
     end
   end
 
   logic        [BeamIdxW-1:0] st1_beam;
-  aperture_t                  st1_aperture;
-  logic signed [ GrowQuotW:0] st1_grow_wide;
-  logic signed [ GrowQuotW:0] st1_room;
-  logic        [        11:0] st1_half;
+  logic        [         2:0] st1_taper_log2;
+  logic        [  DepthW-1:0] st1_part_low;  // bits 26:10 of depth * growth[9:0]
+  logic        [   PartW-1:0] st1_part_high;
   logic        [         2:0] st1_shift;
   logic signed [   BaseW-1:0] st1_base;
   logic        [   DlyAw-1:0] st1_wall;
 
   assign st1_beam = st1_tag_q.beam[BeamIdxW-1:0];
-  assign st1_aperture = aperture_q[st1_beam];
-  assign st1_grow_wide = {1'b0, st1_grow_q};
-  assign st1_room = (GrowQuotW + 1)'(half_room_q[st1_beam]);
+  assign st1_taper_log2 = aperture_q[st1_beam].taper_log2;
 
-  // min(h_max, h0 + q) is a compare against h_max - h0 beside the add, to keep one adder level.
-  assign st1_half = (st1_grow_wide >= st1_room) ? st1_aperture.half_max
-      : st1_aperture.half_start + st1_grow_q[11:0];
-  assign st1_shift = (st1_aperture.taper_log2 >= 3'd6) ? 3'd0 : 3'd6 - st1_aperture.taper_log2;
+  // The growth product is split into two partial products here and summed in stage 2. The low
+  // ten bits of the low part cannot carry into bit 16, so they are dropped.
+  assign st1_part_low = DepthW'((PartW'(st1_depth_q) * PartW'(st1_growth_q[GrowSplit-1:0]))
+      >> GrowSplit);
+  assign st1_part_high = PartW'(st1_depth_q) * PartW'(st1_growth_q[19:GrowSplit]);
+  assign st1_shift = (st1_taper_log2 >= 3'd6) ? 3'd0 : 3'd6 - st1_taper_log2;
   assign st1_base = $signed({3'b0, start_delay_q}) + BaseW'(st1_tag_q.n) - BaseW'(2);
   assign st1_wall = fire_wall_q + DlyAw'(start_delay_q) + DlyAw'(st1_tag_q.n) - DlyAw'(2);
 
-  // STAGE 2: ACCUMULATE
-  logic                    st2_valid_q;
-  logic                    st2_data_q;
-  slot_tag_t               st2_tag_q;
-  logic        [     11:0] st2_half_q;
-  logic        [     11:0] st2_center_q;
-  logic                    st2_enable_q;
-  logic        [      2:0] st2_shift_q;
-  logic signed [BaseW-1:0] st2_base_q;
-  logic        [DlyAw-1:0] st2_wall_q;
+  // STAGE 2: ACCUMULATE AND HALF-WIDTH
+  logic                     st2_valid_q;
+  logic                     st2_data_q;
+  slot_tag_t                st2_tag_q;
+  logic        [DepthW-1:0] st2_part_low_q;
+  logic        [ PartW-1:0] st2_part_high_q;
+  logic        [      11:0] st2_center_q;
+  logic                     st2_enable_q;
+  logic        [       2:0] st2_shift_q;
+  logic signed [ BaseW-1:0] st2_base_q;
+  logic        [ DlyAw-1:0] st2_wall_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,15 +308,31 @@ module npa_dgen
 
   always_ff @(posedge clk_i) begin
     if (st1_valid_q) begin
-      st2_tag_q    <= st1_tag_q;
-      st2_half_q   <= st1_half;
-      st2_center_q <= st1_aperture.center;
-      st2_enable_q <= st1_aperture.enable;
-      st2_shift_q  <= st1_shift;
-      st2_base_q   <= st1_base;
-      st2_wall_q   <= st1_wall;
+      st2_tag_q       <= st1_tag_q;
+      st2_part_low_q  <= st1_part_low;
+      st2_part_high_q <= st1_part_high;
+      st2_center_q    <= aperture_q[st1_beam].center;
+      st2_enable_q    <= aperture_q[st1_beam].enable;
+      st2_shift_q     <= st1_shift;
+      st2_base_q      <= st1_base;
+      st2_wall_q      <= st1_wall;
     end
   end
+
+  logic        [ BeamIdxW-1:0] st2_beam;
+  logic        [GrowQuotW-1:0] st2_grow;
+  logic signed [  GrowQuotW:0] st2_grow_wide;
+  logic signed [  GrowQuotW:0] st2_room;
+  logic        [         11:0] st2_half;
+
+  assign st2_beam = st2_tag_q.beam[BeamIdxW-1:0];
+  assign st2_grow = GrowQuotW'((PartW'(st2_part_low_q) + st2_part_high_q) >> (16 - GrowSplit));
+  assign st2_grow_wide = {1'b0, st2_grow};
+  assign st2_room = (GrowQuotW + 1)'(half_room_q[st2_beam]);
+
+  // min(h_max, h0 + q) is a compare against h_max - h0 beside the add, to keep one adder level.
+  assign st2_half = (st2_grow_wide >= st2_room) ? aperture_q[st2_beam].half_max
+      : aperture_q[st2_beam].half_start + st2_grow[11:0];
 
   // STAGE 3: ROUND, CLAMP AND TAPER
   logic                    st3_valid_q;
@@ -335,7 +358,7 @@ module npa_dgen
   always_ff @(posedge clk_i) begin
     if (st2_valid_q) begin
       st3_tag_q    <= st2_tag_q;
-      st3_half_q   <= st2_half_q;
+      st3_half_q   <= st2_half;
       st3_center_q <= st2_center_q;
       st3_enable_q <= st2_enable_q;
       st3_shift_q  <= st2_shift_q;
@@ -481,9 +504,9 @@ module npa_dgen
   assign ev_clamp_o = ev_clamp_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{fire_wall_i, st1_aperture.growth, setup_rx_law_i, setup_hdr_i.gate, setup_hdr_beam_i, setup_txap_i,
-                           setup_txap_beam_i, slot_tag_i.beam, st1_tag_q.beam, st2_tag_q.beam,
-                           st4_tag_q.beam};
+  assign unused_inputs = ^{fire_wall_i, setup_rx_law_i, setup_hdr_i.gate, setup_hdr_beam_i,
+                           setup_txap_i, setup_txap_beam_i, slot_tag_i.beam, slot_tag_i.norm,
+                           st1_tag_q.beam, st2_tag_q.beam, st4_tag_q.beam};
 
   // ASSERTIONS
   `NPA_ASSERT_INIT(nbeam_range_a, NBEAM >= 1 && NBEAM <= MaxNbeam)

@@ -56,6 +56,11 @@ module npa_dgen_lane
   localparam int unsigned SlopeW = 41;
   localparam int unsigned IncW = 25;
   localparam int unsigned RoundW = 30;  // d >>> 26, one bit below the 1/16 LSB
+  localparam int unsigned SplitW = 22;  // low part of both accumulator adds
+  localparam int unsigned DelayHighW = DelayW - SplitW;
+  localparam int unsigned SlopeHighW = SlopeW - SplitW;
+  localparam int unsigned IncHighW = IncW - SplitW;
+  localparam int unsigned MidW = DelayW - RoundW - SplitW;  // d bits between the split and round_q
   localparam int unsigned Delay16W = DlyAw + 4;
   localparam int unsigned DlyMax = DLY_DEPTH - DlyGuard;
   localparam int unsigned Delay16Max = 16 * DlyMax + 15;
@@ -91,7 +96,7 @@ module npa_dgen_lane
   // Every lane registers its own one-hot copy of the stage controls, because one shared copy
   // fanned out to some ten thousand mux inputs. The keep attribute stops synthesis from merging
   // the copies.
-  (* keep *)logic [NBEAM-1:0] hold_sel_q;  // delay_q of that beam
+  (* keep *)logic [NBEAM-1:0] hold_sel_q;  // accumulators of that beam
   (* keep *)logic [NBEAM-1:0] knot_sel_q;  // knot_next_q of that beam, D_k only
   (* keep *)logic [NBEAM-1:0] slope_sel_q;  // knot_next_q of that beam, slope and increment
   (* keep *)logic             acc_valid_q;
@@ -117,43 +122,88 @@ module npa_dgen_lane
 
   // SEGMENT ACCUMULATORS
   // The first slot of a record takes D_0 with zero slope and increment, which holds d until P_0.
-  logic signed [DelayW-1:0] delay_q       [NBEAM];
-  logic signed [SlopeW-1:0] slope_q       [NBEAM];
-  logic signed [  IncW-1:0] slope_inc_q   [NBEAM];
-  logic signed [DelayW-1:0] delay_cur;
-  logic signed [SlopeW-1:0] slope_cur;
-  logic signed [  IncW-1:0] slope_inc_cur;
-  logic signed [DelayW-1:0] delay_sum;
-  logic signed [SlopeW-1:0] slope_sum;
-  logic signed [RoundW-1:0] round_q;
+  logic        [    SplitW-1:0] delay_low_q   [NBEAM];
+  logic signed [DelayHighW-1:0] delay_high_q  [NBEAM];
+  logic        [    SplitW-1:0] slope_low_q   [NBEAM];
+  logic signed [SlopeHighW-1:0] slope_high_q  [NBEAM];
+  logic signed [      IncW-1:0] slope_inc_q   [NBEAM];
+  logic signed [    DelayW-1:0] delay_cur;
+  logic signed [    SlopeW-1:0] slope_cur;
+  logic signed [      IncW-1:0] slope_inc_cur;
+  logic signed [    RoundW-1:0] round_q;
 
   always_comb begin
     delay_cur     = '0;
     slope_cur     = '0;
     slope_inc_cur = '0;
     for (int beam = 0; beam < NBEAM; beam++) begin
-      delay_cur = delay_cur | ({DelayW{hold_sel_q[beam]}} & delay_q[beam])
+      delay_cur = delay_cur | ({DelayW{hold_sel_q[beam]}} & {delay_high_q[beam], delay_low_q[beam]})
           | ({DelayW{knot_sel_q[beam]}} & DelayW'({knot_next_q[beam].delay, 25'd0}));
-      slope_cur = slope_cur | ({SlopeW{hold_sel_q[beam]}} & slope_q[beam])
+      slope_cur = slope_cur | ({SlopeW{hold_sel_q[beam]}} & {slope_high_q[beam], slope_low_q[beam]})
           | ({SlopeW{slope_sel_q[beam]}} & SlopeW'($signed({knot_next_q[beam].slope, 12'd0})));
       slope_inc_cur = slope_inc_cur | ({IncW{hold_sel_q[beam]}} & slope_inc_q[beam])
           | ({IncW{slope_sel_q[beam]}} & knot_next_q[beam].slope_inc);
     end
   end
 
-  assign delay_sum = delay_cur + DelayW'(slope_cur);
-  assign slope_sum = slope_cur + SlopeW'(slope_inc_cur);
+  // LOW HALF
+  // d += s and s += c are split at bit 22 over two cycles, the low halves in the slot's
+  // accumulate cycle and the high halves with the registered carries in the next. This is
+  // exact because a beam's next slot comes at least CLK_PER_SAMPLE (2 or more) cycles later.
+  logic [SplitW:0] delay_low_sum;
+  logic [SplitW:0] slope_low_sum;
+
+  assign delay_low_sum = {1'b0, delay_cur[SplitW-1:0]} + {1'b0, slope_cur[SplitW-1:0]};
+  assign slope_low_sum = {1'b0, slope_cur[SplitW-1:0]} + {1'b0, slope_inc_cur[SplitW-1:0]};
+
+  (* keep *)logic        [     NBEAM-1:0] high_sel_q;  // beam whose high halves finish now
+  logic                         delay_carry_q;
+  logic                         slope_carry_q;
+  logic        [      MidW-1:0] delay_mid_q;  // d bits 25:22 of the slot
+  logic signed [SlopeHighW-1:0] slope_top_q;  // s bits 40:22 of the slot
+  logic signed [  IncHighW-1:0] inc_top_q;  // c bits 24:22 of the slot
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_sel_q <= '0;
+    end else begin
+      high_sel_q <= hold_sel_q | knot_sel_q;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int beam = 0; beam < NBEAM; beam++) begin
       if (hold_sel_q[beam] || knot_sel_q[beam]) begin
-        delay_q[beam]     <= delay_sum;
-        slope_q[beam]     <= slope_sum;
+        delay_low_q[beam] <= delay_low_sum[SplitW-1:0];
+        slope_low_q[beam] <= slope_low_sum[SplitW-1:0];
         slope_inc_q[beam] <= slope_inc_cur;
       end
     end
     if (acc_valid_q) begin
-      round_q <= delay_cur[DelayW-1-:RoundW];
+      round_q       <= delay_cur[DelayW-1-:RoundW];
+      delay_carry_q <= delay_low_sum[SplitW];
+      slope_carry_q <= slope_low_sum[SplitW];
+      delay_mid_q   <= delay_cur[DelayW-RoundW-1:SplitW];
+      slope_top_q   <= slope_cur[SlopeW-1:SplitW];
+      inc_top_q     <= slope_inc_cur[IncW-1:SplitW];
+    end
+  end
+
+  // HIGH HALF
+  // round_q and delay_mid_q hold bits 55:22 of the slot's d, which is the high operand.
+  logic signed [DelayHighW-1:0] delay_high_sum;
+  logic signed [SlopeHighW-1:0] slope_high_sum;
+
+  assign delay_high_sum = {round_q, delay_mid_q} + DelayHighW'(slope_top_q)
+      + DelayHighW'(delay_carry_q);
+  assign slope_high_sum = slope_top_q + SlopeHighW'(inc_top_q) + SlopeHighW'(slope_carry_q);
+
+  always_ff @(posedge clk_i) begin
+    for (int beam = 0; beam < NBEAM; beam++) begin
+      if (high_sel_q[beam]) begin
+        delay_high_q[beam] <= delay_high_sum;
+        slope_high_q[beam] <= slope_high_sum;
+      end
     end
   end
 
@@ -272,12 +322,17 @@ module npa_dgen_lane
 
   // ASSERTIONS
   `NPA_ASSERT_INIT(lane_width_a, DlyAw + 4 <= 17 && 16 * LANE < 4096)
+  `NPA_ASSERT_INIT(lane_split_a, SplitW < IncW && SplitW < DelayW - RoundW)
   `NPA_ASSERT(delay16_range_a, round_valid_i |=> delay16_q <= Delay16W'(Delay16Max))
   `NPA_ASSERT(taper_range_a, round_valid_i |=> taper_cut_q <= TaperFull)
   `NPA_ASSERT(weight_bound_a,
               addr_valid_i && addr_data_i |-> !weight_full[20] && weight_full[19:10] <= apod)
   `NPA_ASSERT(acc_select_a, $onehot0(hold_sel_q | knot_sel_q)
               && (slope_sel_q & ~knot_sel_q) == '0 && (acc_valid_q == |(hold_sel_q | knot_sel_q)))
+  // With NBEAM = 1 an early strobe issues one beam's slots back to back, and that record's
+  // content is not specified.
+  `NPA_ASSERT(high_half_free_a, $onehot0(high_sel_q)
+              && (NBEAM == 1 || (high_sel_q & (hold_sel_q | knot_sel_q)) == '0))
   `NPA_ASSERT_KNOWN(clamp_known_a, clamp_q)
   `NPA_COVER(clamp_low_c, round_valid_i && below_zero)
   `NPA_COVER(clamp_high_c, round_valid_i && above_max)

@@ -1,4 +1,4 @@
-// Fractional-delay interpolation, apodized channel sum and beam normalize.
+// Fractional-delay interpolation, apodized channel sum, weight sum and beam normalize.
 `include "npa_assert.svh"
 
 module npa_sum
@@ -24,7 +24,8 @@ module npa_sum
     // BEAM SAMPLES
     output logic                        beam_valid_o,
     output slot_tag_t                   beam_tag_o,
-    output logic      [BeamSampleW-1:0] beam_o
+    output logic      [BeamSampleW-1:0] beam_o,
+    output logic      [      WsumW-1:0] beam_wsum_o
 );
 
   localparam int unsigned LaneLat = 4;
@@ -35,6 +36,8 @@ module npa_sum
   localparam int unsigned RoundW = TreeW + 1;
   localparam int unsigned NormShiftW = 3;
   localparam int unsigned ShiftW = $clog2(BeamFracW + 2 ** NormShiftW);
+  localparam int unsigned WeightTreeW = WeightW + 1 + TreeLat;  // signed tree of unsigned weights
+  localparam int unsigned WsumDelay = SumLat - TreeLat - 1;
 
   localparam logic signed [RoundW-1:0] BeamMax = RoundW'(2 ** (BeamSampleW - 1) - 1);
   localparam logic signed [RoundW-1:0] BeamMin = -RoundW'(2 ** (BeamSampleW - 1));
@@ -102,6 +105,39 @@ module npa_sum
       .sum_o (beam_sum)
   );
 
+  // WEIGHT SUM
+  // The weight tree starts on the cycle the weights arrive and its result waits for the beam
+  // sample in a narrow delay line, which is cheaper than delaying NCH weights.
+  logic [NCH-1:0][WeightW:0] weight_term;
+  logic signed [WeightTreeW-1:0] weight_total;
+  logic [WsumDelay-1:0][WsumW-1:0] wsum_q;
+
+  for (genvar lane = 0; lane < NCH; lane++) begin : g_weight
+    assign weight_term[lane] = {1'b0, dg_weight_i[lane]};
+  end
+
+  npa_adder_tree #(
+      .N    (NCH),
+      .W_IN (WeightW + 1),
+      .W_OUT(WeightTreeW)
+  ) u_weight_tree (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .in_i  (weight_term),
+      .sum_o (weight_total)
+  );
+
+  // The tree's sign bit is always clear, and at NCH = 128 it lies above W.
+  logic unused_weight_sign;
+  assign unused_weight_sign = weight_total[WeightTreeW-1];
+
+  always_ff @(posedge clk_i) begin
+    wsum_q[0] <= WsumW'(unsigned'(weight_total));
+    for (int stage = 1; stage < WsumDelay; stage++) begin
+      wsum_q[stage] <= wsum_q[stage-1];
+    end
+  end
+
   // NORMALIZE ROUNDING
   logic signed [    RoundW-1:0] rounded_q;
   logic        [NormShiftW-1:0] norm_shift_q;
@@ -116,6 +152,7 @@ module npa_sum
   logic signed [     RoundW-1:0] shifted;
   logic        [BeamSampleW-1:0] beam_d;
   logic        [BeamSampleW-1:0] beam_q;
+  logic        [      WsumW-1:0] wsum_out_q;
   logic                          out_data;
 
   assign out_data = valid_q[SumLat-2] && tag_q[SumLat-2].kind == SlotData;
@@ -136,28 +173,57 @@ module npa_sum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beam_q <= '0;
+      beam_q     <= '0;
+      wsum_out_q <= '0;
     end else begin
-      beam_q <= beam_d;
+      beam_q     <= beam_d;
+      wsum_out_q <= out_data ? wsum_q[WsumDelay-1] : '0;
     end
   end
 
   assign beam_valid_o = valid_q[SumLat-1];
   assign beam_tag_o   = tag_q[SumLat-1];
   assign beam_o       = beam_q;
+  assign beam_wsum_o  = wsum_out_q;
 
   // ASSERTIONS
   `NPA_ASSERT_INIT(sum_nch_a, NCH >= 1 && NCH <= MaxNch)
   `NPA_ASSERT_INIT(sum_read_latency_a, ChanRdLat >= 2)
   `NPA_ASSERT_INIT(sum_tree_width_a, ProdW + TreeLat <= TreeW)
+  `NPA_ASSERT_INIT(sum_wsum_width_a, NCH * (2 ** WeightW - 1) < 2 ** WsumW && WsumDelay >= 1)
   `NPA_ASSERT(window_meets_tag_a,
               win_valid_i == (valid_q[WindowStage] && tag_q[WindowStage].kind == SlotData))
-  `NPA_ASSERT(marker_zero_a, beam_valid_o && beam_tag_o.kind != SlotData |-> beam_o == '0)
+  `NPA_ASSERT(marker_zero_a,
+              beam_valid_o && beam_tag_o.kind != SlotData |-> beam_o == '0 && beam_wsum_o == '0)
+  `NPA_ASSERT(wsum_known_a, beam_valid_o |-> !$isunknown(beam_wsum_o))
   `NPA_ASSERT_KNOWN(beam_valid_known_a, beam_valid_o)
   `NPA_ASSERT_KNOWN(beam_tag_known_a, beam_tag_o)
   `NPA_ASSERT(beam_known_a, beam_valid_o |-> !$isunknown(beam_o))
   `NPA_COVER(beam_clip_high_c, out_data && shifted > BeamMax)
   `NPA_COVER(beam_clip_low_c, out_data && shifted < BeamMin)
   `NPA_COVER(marker_c, beam_valid_o && beam_tag_o.kind != SlotData)
+
+`ifndef SYNTHESIS
+  // Reference weight sum, carried beside the tag pipeline
+  logic [WsumW-1:0] wsum_ref_q[SumLat];
+  logic [WsumW-1:0] wsum_ref;
+
+  always_comb begin
+    wsum_ref = '0;
+    for (int lane = 0; lane < NCH; lane++) begin
+      wsum_ref += WsumW'(dg_weight_i[lane]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wsum_ref_q[0] <= wsum_ref;
+    for (int stage = 1; stage < SumLat; stage++) begin
+      wsum_ref_q[stage] <= wsum_ref_q[stage-1];
+    end
+  end
+
+  `NPA_ASSERT(wsum_aligned_a,
+              beam_valid_o && beam_tag_o.kind == SlotData |-> beam_wsum_o == wsum_ref_q[SumLat-1])
+`endif
 
 endmodule

@@ -31,7 +31,8 @@ enum Goal : int {
   kTaperT3, kTaperT4, kTaperT5, kTaperT6, kTaperT7, kHMaxReached, kGrowthLarge, kApertureOff,
   kRecordClamp, kRecordClean, kClampRollOnly, kAbort, kSetupAbort, kReset, kMarkerAbort,
   kMarkerSweepEnd, kStartChange, kBackToBack, kPhaseAll, kClampOutsideAperture, kStartWrap,
-  kLawRepeat, kGoalCount
+  kLawRepeat, kGrowthBefore, kGrowthInside, kGrowthAfter, kGrowthWide, kNormSet, kNormClear,
+  kWsumZero, kWsumOne, kWsumMarker, kGoalCount
 };
 
 const char* const kGoalNames[kGoalCount] = {
@@ -42,7 +43,8 @@ const char* const kGoalNames[kGoalCount] = {
     "taper_t6", "taper_t7", "h_max_reached", "growth_large", "aperture_off", "record_clamp",
     "record_clean", "clamp_roll_only", "abort", "setup_abort", "reset", "marker_abort",
     "marker_sweep_end", "start_change", "back_to_back", "phase_all", "clamp_outside_aperture",
-    "start_wrap", "law_repeat"};
+    "start_wrap", "law_repeat", "growth_before", "growth_inside", "growth_after", "growth_wide",
+    "norm_set", "norm_clear", "wsum_zero", "wsum_one", "wsum_marker"};
 
 // SLOT TAG (npa_pkg::slot_tag_t, kind in the top bits)
 struct Tag {
@@ -53,24 +55,27 @@ struct Tag {
   bool last = false;
   bool ovr = false;
   bool clamp = false;
+  bool norm = false;
 };
 
 Tag decode_tag(uint32_t bits) {
   Tag tag;
-  tag.clamp = bits & 1;
-  tag.ovr = (bits >> 1) & 1;
-  tag.last = (bits >> 2) & 1;
-  tag.first = (bits >> 3) & 1;
-  tag.n = static_cast<int16_t>((bits >> 4) & 0xFFFF);
-  tag.beam = (bits >> 20) & 7;
-  tag.kind = (bits >> 23) & 3;
+  tag.norm = bits & 1;
+  tag.clamp = (bits >> 1) & 1;
+  tag.ovr = (bits >> 2) & 1;
+  tag.last = (bits >> 3) & 1;
+  tag.first = (bits >> 4) & 1;
+  tag.n = static_cast<int16_t>((bits >> 5) & 0xFFFF);
+  tag.beam = (bits >> 21) & 7;
+  tag.kind = (bits >> 24) & 3;
   return tag;
 }
 
 std::string show_tag(const Tag& tag) {
-  char text[128];
-  std::snprintf(text, sizeof text, "{kind %d beam %d n %d first %d last %d ovr %d clamp %d}",
-                tag.kind, tag.beam, tag.n, tag.first, tag.last, tag.ovr, tag.clamp);
+  char text[160];
+  std::snprintf(text, sizeof text,
+                "{kind %d beam %d n %d first %d last %d ovr %d clamp %d norm %d}", tag.kind,
+                tag.beam, tag.n, tag.first, tag.last, tag.ovr, tag.clamp, tag.norm);
   return text;
 }
 
@@ -110,10 +115,12 @@ uint32_t bits_at(const svBitVecVal* vec, int lsb, int width) {
 
 struct OwnAperture {
   bool enable = false;
+  bool normalize = false;
   int64_t center = 0;
   int64_t half_start = 0;
   int64_t growth = 0;
   int64_t half_max = 0;
+  int64_t growth_start = 0;
   int taper = 0;
 };
 
@@ -128,7 +135,7 @@ struct BeamRun {
   npa::dsp::DelayGen gen;
   std::array<bool, npa::kKnots> read{};
   int last_n = kNoSample;
-  int next_n = -npa::kRoll;
+  int next_n = 0;
   bool clamp = false;
   bool clamp_body = false;
   bool clamp_weighted = false;  // a clamped lane had a nonzero weight
@@ -154,8 +161,15 @@ struct Expect {
   Tag tag;
   long cycle = 0;
   bool clamp = false;  // expected dg_tag.clamp
+  bool norm = false;   // expected dg_tag.norm
   std::vector<int> addr, zero, phase, weight, knot;
   std::vector<int64_t> d16, m;
+};
+
+struct WsumExpect {
+  uint32_t tag_bits = 0;
+  int64_t wsum = 0;
+  long cycle = 0;  // dg_valid_o cycle
 };
 
 struct LaneValue {
@@ -185,6 +199,7 @@ class Monitor {
   int output(long cycle, int rd_valid, uint32_t tag_bits, const svBitVecVal* addr,
              const svBitVecVal* zero, const svBitVecVal* phase, const svBitVecVal* weight);
   int clamp_event(long cycle);
+  int wsum(long cycle, uint32_t tag_bits, int64_t seen);
   void reset(long cycle);
   int finish(long cycle);
 
@@ -202,6 +217,7 @@ class Monitor {
   std::shared_ptr<ShotRun> current_;
   std::shared_ptr<ShotRun> previous_;
   std::deque<Expect> expect_;
+  std::deque<WsumExpect> wsum_expect_;
   int shot_index_ = -1;
   int errors_ = 0;
   int last_start_ = -1;
@@ -212,6 +228,7 @@ class Monitor {
   long markers_checked_ = 0;
   long reads_seen_ = 0;
   long pulses_seen_ = 0;
+  long wsums_checked_ = 0;
 };
 
 int Monitor::fail(const char* format, ...) {
@@ -320,7 +337,19 @@ int Monitor::setup(long cycle, uint64_t laws) {
     beam.aperture.taper = (word4 >> 28) & 7;
     beam.aperture.growth = law.header[5] & 0xFFFFF;
     beam.aperture.half_max = law.header[6] & 0xFFF;
-    beam.model_aperture = npa::dsp::decode_aperture(law.header[4], law.header[5], law.header[6]);
+    beam.aperture.growth_start = law.header[7] & 0x1FFFF;
+    if (beam.aperture.growth_start >= 0x10000) beam.aperture.growth_start -= 0x20000;
+    beam.aperture.normalize = (law.header[7] >> 31) & 1;
+    beam.model_aperture =
+        npa::dsp::decode_aperture(law.header[4], law.header[5], law.header[6], law.header[7]);
+    if (beam.model_aperture.normalize != beam.aperture.normalize ||
+        beam.model_aperture.growth_start != beam.aperture.growth_start) {
+      errors += fail("reference: law %d, model header word 7 gives n_g %d NORM %d, field decode "
+                     "n_g %lld NORM %d",
+                     beam.law, beam.model_aperture.growth_start, beam.model_aperture.normalize,
+                     static_cast<long long>(beam.aperture.growth_start), beam.aperture.normalize);
+    }
+    beam.next_n = -config.roll();
     beam.gen.start(config.nch, law.position, law.knot);
     beam.read.fill(false);
     if (!beam.aperture.enable) {
@@ -399,7 +428,8 @@ LaneValue Monitor::lane_value(const ShotRun& shot, const BeamRun& beam, int lane
   if (!ap.enable) {
     v.weight = apod;
   } else {
-    const int64_t grown = ap.half_start + ((int64_t{std::max(n, 0)} * ap.growth) >> 16);
+    const int64_t depth = std::max<int64_t>(int64_t{n} - ap.growth_start, 0);
+    const int64_t grown = ap.half_start + ((depth * ap.growth) >> 16);
     const int64_t half_width = std::min(ap.half_max, grown);
     const int64_t distance = std::llabs(int64_t{16} * lane - ap.center);
     const int64_t width = int64_t{16} << std::min(ap.taper, 6);
@@ -414,7 +444,8 @@ LaneValue Monitor::lane_value(const ShotRun& shot, const BeamRun& beam, int lane
       goal(kTaperPartial);
     }
     if (grown > ap.half_max) goal(kHMaxReached);
-    if (int64_t{std::max(n, 0)} * ap.growth >= (int64_t{1} << 32)) goal(kGrowthLarge);
+    if (depth * ap.growth >= (int64_t{1} << 32)) goal(kGrowthLarge);
+    if (depth * ap.growth >= (int64_t{1} << 36)) goal(kGrowthWide);
   }
   const uint32_t model_weight =
       npa::dsp::weight(beam.model_aperture, static_cast<uint32_t>(apod), lane, n);
@@ -447,13 +478,14 @@ int Monitor::slot(long cycle, uint32_t tag_bits) {
   if (e.tag.beam >= config.nbeam) return fail("testbench: slot of beam %d", e.tag.beam);
   BeamRun& beam = shot.beam[e.tag.beam];
   const int n = e.tag.n;
-  const int last = shot.length + npa::kRoll - 1;
-  if (n != beam.next_n || e.tag.first != (n == -npa::kRoll) || e.tag.last != (n == last)) {
+  const int roll = config.roll();
+  const int last = shot.length + roll - 1;
+  if (n != beam.next_n || e.tag.first != (n == -roll) || e.tag.last != (n == last)) {
     return fail("testbench: slot %s out of order, next n %d", show_tag(e.tag).c_str(), beam.next_n);
   }
 
   // Knot reads that this sample needs
-  if (n == -npa::kRoll && !beam.read[0]) {
+  if (n == -roll && !beam.read[0]) {
     errors += fail("shot %d (%s) beam %d: knot 0 of law %d was not read before the first slot "
                    "(cycle %ld)",
                    shot.id, scenario.shots[shot.id].test.c_str(), e.tag.beam, beam.law, cycle);
@@ -471,6 +503,16 @@ int Monitor::slot(long cycle, uint32_t tag_bits) {
     }
   }
   if (beam.position[0] == n && chain_ok(beam.position, 0) && n == last) goal(kKnotLastSample);
+
+  // Growth start and aperture gain bit
+  const OwnAperture& ap = beam.aperture;
+  if (ap.enable && ap.growth != 0) {
+    if (n == -roll && ap.growth_start < -roll) goal(kGrowthBefore);
+    if (n == ap.growth_start && n > -roll) goal(kGrowthInside);
+    if (n == last && ap.growth_start > last) goal(kGrowthAfter);
+  }
+  goal(ap.normalize ? kNormSet : kNormClear);
+  e.norm = ap.normalize;
 
   // Expected values from the model and from the segment polynomial
   beam.gen.load(n);
@@ -599,9 +641,10 @@ int Monitor::output(long cycle, int rd_valid, uint32_t tag_bits, const svBitVecV
   const bool data = e.tag.kind == kSlotData;
   Tag want = e.tag;
   want.clamp = data ? e.clamp : false;
+  want.norm = data ? e.norm : false;
   if (seen.kind != want.kind || seen.beam != want.beam || seen.n != want.n ||
       seen.first != want.first || seen.last != want.last || seen.ovr != want.ovr ||
-      seen.clamp != want.clamp) {
+      seen.clamp != want.clamp || seen.norm != want.norm) {
     errors += fail("%s: dg_tag_o expected %s seen %s (cycle %ld)", describe(e).c_str(),
                    show_tag(want).c_str(), show_tag(seen).c_str(), cycle);
   }
@@ -613,6 +656,29 @@ int Monitor::output(long cycle, int rd_valid, uint32_t tag_bits, const svBitVecV
     e.shot->last_out_cycle = cycle;
     if (data) e.shot->pending--;
   }
+
+  // Weight sum that npa_sum must give for this slot
+  WsumExpect w;
+  w.tag_bits = tag_bits;
+  w.cycle = cycle;
+  int nonzero = 0;
+  int nonzero_lane = -1;
+  if (data) {
+    for (int lane = 0; lane < config.nch; lane++) {
+      w.wsum += e.weight[lane];
+      if (e.weight[lane] != 0) {
+        nonzero++;
+        nonzero_lane = lane;
+      }
+    }
+    if (w.wsum == 0) goal(kWsumZero);
+    const OwnAperture& ap = e.shot->beam[e.tag.beam].aperture;
+    if (ap.enable && nonzero == 1 && ap.half_start == 0 && ap.half_max == 0 && ap.taper == 0 &&
+        ap.center == 16 * nonzero_lane) {
+      goal(kWsumOne);
+    }
+  }
+  wsum_expect_.push_back(w);
   if (!data) {
     markers_checked_++;
     return errors;
@@ -638,7 +704,7 @@ int Monitor::output(long cycle, int rd_valid, uint32_t tag_bits, const svBitVecV
       const Fields f = fields_of(beam.knot[static_cast<size_t>(k) * config.nch + lane]);
       std::printf("DGEN FAIL: %s lane %d (cycle %ld)\n"
                   "  stimulus: law %d S %d F %d, knot %d (P %d) D %lld s %lld c %lld, m %lld, "
-                  "apod %d, aperture en %d c %lld h0 %lld gr %lld hmax %lld T %d\n"
+                  "apod %d, aperture en %d c %lld h0 %lld gr %lld hmax %lld T %d n_g %lld\n"
                   "  expected: addr %d zero 0x%x phase %d weight %d (d16 %lld before the clamp)\n"
                   "  seen:     addr %d zero 0x%x phase %d weight %d\n",
                   describe(e).c_str(), lane, cycle, beam.law, e.shot->start, e.shot->fire_wall,
@@ -648,7 +714,8 @@ int Monitor::output(long cycle, int rd_valid, uint32_t tag_bits, const svBitVecV
                   beam.aperture.enable, static_cast<long long>(beam.aperture.center),
                   static_cast<long long>(beam.aperture.half_start),
                   static_cast<long long>(beam.aperture.growth),
-                  static_cast<long long>(beam.aperture.half_max), beam.aperture.taper, e.addr[lane],
+                  static_cast<long long>(beam.aperture.half_max), beam.aperture.taper,
+                  static_cast<long long>(beam.aperture.growth_start), e.addr[lane],
                   e.zero[lane], e.phase[lane], e.weight[lane], static_cast<long long>(e.d16[lane]),
                   seen_addr, seen_zero, seen_phase, seen_weight);
       std::fflush(stdout);
@@ -671,10 +738,30 @@ int Monitor::clamp_event(long cycle) {
   return fail("ev_clamp_o in cycle %ld, but no delay of a shot in flight was clamped", cycle);
 }
 
+int Monitor::wsum(long cycle, uint32_t tag_bits, int64_t seen) {
+  if (wsum_expect_.empty()) {
+    return fail("npa_sum beam_valid_o in cycle %ld with no delay output outstanding", cycle);
+  }
+  const WsumExpect w = wsum_expect_.front();
+  wsum_expect_.pop_front();
+  wsums_checked_++;
+  const Tag tag = decode_tag(tag_bits);
+  if (tag.kind != kSlotData) goal(kWsumMarker);
+  if (tag_bits != w.tag_bits || seen != w.wsum) {
+    return fail("npa_sum output in cycle %ld for the delay output of cycle %ld: expected tag %s "
+                "W %lld, seen tag %s W %lld",
+                cycle, w.cycle, show_tag(decode_tag(w.tag_bits)).c_str(),
+                static_cast<long long>(w.wsum), show_tag(tag).c_str(),
+                static_cast<long long>(seen));
+  }
+  return 0;
+}
+
 void Monitor::reset(long cycle) {
   (void)cycle;
   goal(kReset);
   expect_.clear();
+  wsum_expect_.clear();
   current_.reset();
   previous_.reset();
 }
@@ -685,6 +772,9 @@ int Monitor::finish(long cycle) {
     errors += fail("%zu slots got no output by cycle %ld; the first is %s", expect_.size(), cycle,
                    describe(expect_.front()).c_str());
   }
+  if (!wsum_expect_.empty()) {
+    errors += fail("%zu delay outputs got no weight sum by cycle %ld", wsum_expect_.size(), cycle);
+  }
   if (shot_index_ + 1 != static_cast<int>(scenario.shots.size())) {
     errors += fail("testbench: %d of %zu shots were run", shot_index_ + 1, scenario.shots.size());
   }
@@ -694,10 +784,11 @@ int Monitor::finish(long cycle) {
   if (phases_seen_ == 0xFFFF) goal(kPhaseAll);
 
   std::printf("dgen: %ld data slots (%ld lane checks), %ld markers, %ld knot reads, %ld clamp "
-              "pulses, %zu shots\n",
+              "pulses, %ld weight sums, %zu shots\n",
               slots_checked_, lanes_checked_, markers_checked_, reads_seen_, pulses_seen_,
-              scenario.shots.size());
+              wsums_checked_, scenario.shots.size());
   if (slots_checked_ == 0) errors += fail("no slot was checked");
+  if (wsums_checked_ == 0) errors += fail("no weight sum was checked");
   for (const std::string& test : scenario.tests) {
     for (const std::string& name : test_goals().at(test)) {
       long count = 0;
@@ -819,6 +910,10 @@ int dgen_mon_output(int cycle, int rd_valid, int tag, const svBitVecVal* addr,
 }
 
 int dgen_mon_clamp_event(int cycle) { return the_monitor().clamp_event(cycle); }
+
+int dgen_mon_wsum(int cycle, int tag, int wsum) {
+  return the_monitor().wsum(cycle, static_cast<uint32_t>(tag), wsum);
+}
 
 void dgen_mon_reset(int cycle) { the_monitor().reset(cycle); }
 

@@ -33,14 +33,17 @@ const std::map<std::string, std::vector<std::string>>& test_goals() {
       {"aperture",
        {"one_element", "taper_t0", "taper_t1", "taper_t2", "taper_t3", "taper_t4", "taper_t5",
         "taper_t6", "taper_t7", "taper_partial", "taper_zero", "h_max_reached", "growth_large",
-        "aperture_off"}},
+        "aperture_off", "wsum_zero", "wsum_one"}},
       {"sequence",
        {"abort", "setup_abort", "marker_abort", "marker_sweep_end", "start_change",
-        "back_to_back"}},
+        "back_to_back", "wsum_marker"}},
       {"reset", {"reset"}},
       {"random", {"phase_all"}},
       {"bigstart", {"start_wrap"}},
       {"repeat", {"law_repeat", "back_to_back"}},
+      {"growth",
+       {"growth_before", "growth_inside", "growth_after", "growth_wide", "growth_large",
+        "h_max_reached", "taper_partial", "taper_zero", "norm_set", "norm_clear"}},
   };
   return goals;
 }
@@ -64,10 +67,12 @@ struct Segment {
 
 struct ApertureSpec {
   bool enable = false;
+  bool normalize = false;
   int center = 0;
   int half_start = 0;
   int growth = 0;
   int half_max = 0;
+  int growth_start = 0;  // n_g, signed 17 bits
   int taper = 0;
 };
 
@@ -92,7 +97,7 @@ class Builder {
   }
   bool chance(double probability) { return real(0.0, 1.0) < probability; }
 
-  static int last_sample(int length) { return length + npa::kRoll - 1; }
+  int last_sample(int length) const { return length + config_.roll() - 1; }
 
   // SHOTS
   // With same_laws the shot uses the laws of the previous shot as they stand,
@@ -214,6 +219,8 @@ class Builder {
                        (uint32_t(aperture.taper & 7) << 28) | (uint32_t(aperture.enable) << 31);
     target.header[5] = (aperture.growth & 0xFFFFF) | (noise & 0xFFF00000);
     target.header[6] = (aperture.half_max & 0xFFF) | (noise & 0xFFFFF000);
+    target.header[7] = (uint32_t(aperture.growth_start) & 0x1FFFF) | (noise & 0x7FFE0000) |
+                       (uint32_t(aperture.normalize) << 31);
     fill_txap(law, apod);
   }
 
@@ -256,6 +263,11 @@ class Builder {
     ap.growth = static_cast<int>(chance(0.5) ? uniform(0, 4096) : uniform(0, 0xFFFFF));
     ap.half_max = static_cast<int>(uniform(0, 0xFFF));
     ap.taper = static_cast<int>(uniform(0, 7));
+    ap.normalize = chance(0.5);
+    const int pick = static_cast<int>(uniform(0, 4));
+    if (pick == 1) ap.growth_start = static_cast<int>(uniform(-2000, 0));
+    if (pick == 2) ap.growth_start = static_cast<int>(uniform(0, 400));
+    if (pick == 3) ap.growth_start = static_cast<int>(uniform(-65536, 65535));
     return ap;
   }
 
@@ -285,7 +297,7 @@ class Builder {
     };
     double offset = 0;
     for (int lane = 0; lane < lanes; lane++) {
-      for (int n = -npa::kRoll; n <= last_sample(length); n += 7) {
+      for (int n = -config_.roll(); n <= last_sample(length); n += 7) {
         offset = std::max(offset, excess(lane, n));
       }
     }
@@ -340,7 +352,7 @@ class Builder {
   const Config& config_;
   std::mt19937_64 rng_;
   std::vector<int> previous_laws_;
-  int current_start_ = npa::kStartMin;
+  int current_start_ = config_.start_min();
 };
 
 // TESTS
@@ -359,14 +371,14 @@ void smoke(Builder& b) {
 // the ends of their fields. Each lane takes one of seven shapes.
 void long_segment(Builder& b) {
   const int length = npa::kRecLenMax;
-  const int start = static_cast<int>(b.uniform(npa::kStartMin, 1500));
-  Shot& shot = b.new_shot("long", length, start);
   const Config& config = b.config();
+  const int start = static_cast<int>(b.uniform(config.start_min(), 1500));
+  Shot& shot = b.new_shot("long", length, start);
   const int64_t top = int64_t{config.dly_max()} * 64;
   const Positions pos = {0,
                          static_cast<uint16_t>(length),
-                         static_cast<uint16_t>(Builder::last_sample(length)),
-                         static_cast<uint16_t>(Builder::last_sample(length) + 1),
+                         static_cast<uint16_t>(b.last_sample(length)),
+                         static_cast<uint16_t>(b.last_sample(length) + 1),
                          kUnreached,
                          kUnreached,
                          kUnreached,
@@ -425,7 +437,7 @@ void knots(Builder& b) {
   for (int idx = 0; idx < shots; idx++) {
     const int length = static_cast<int>(b.uniform(64, 160));
     Shot& shot = b.new_shot("knots", length, b.current_start());
-    const int last = Builder::last_sample(length);
+    const int last = b.last_sample(length);
     for (int beam = 0; beam < config.nbeam; beam++) {
       const int pattern = (idx * config.nbeam + beam) % patterns;
       Positions pos{};
@@ -567,7 +579,7 @@ void clamp(Builder& b) {
 void prefire(Builder& b) {
   const Config& config = b.config();
   for (int idx = 0; idx < 3; idx++) {
-    const int start = npa::kStartMin + static_cast<int>(b.uniform(0, 6));
+    const int start = config.start_min() + static_cast<int>(b.uniform(0, 6));
     Shot& shot = b.new_shot("prefire", static_cast<int>(b.uniform(64, 100)), start);
     if (idx == 0) shot.fire_wall = static_cast<int>(b.uniform(0, 3));
     if (idx == 1) shot.fire_wall = 0xFFFF - static_cast<int>(b.uniform(0, 3));
@@ -649,6 +661,12 @@ void aperture(Builder& b) {
     specs.push_back(ap);
   }
   {
+    ApertureSpec ap;  // no lane inside, so every weight and W are zero
+    ap.enable = true;
+    ap.center = 0xFFF;
+    specs.push_back(ap);
+  }
+  {
     ApertureSpec ap = b.random_aperture();
     ap.enable = false;
     specs.push_back(ap);
@@ -695,7 +713,7 @@ void sequence(Builder& b) {
     b.random_events(shot, idx % 2 == 1);
     shot.fire_offset = (idx % 2 == 1) ? 0 : config.cps - 1;
     if (idx == 2) {
-      shot.slots = static_cast<int>(b.uniform(1, (length + 2 * npa::kRoll) * config.nbeam - 2));
+      shot.slots = static_cast<int>(b.uniform(1, (length + 2 * config.roll()) * config.nbeam - 2));
       shot.abort_marker = true;
       shot.sweep_end_markers = 1;
     }
@@ -713,11 +731,11 @@ void sequence(Builder& b) {
 void reset(Builder& b) {
   const Config& config = b.config();
   for (int idx = 0; idx < 4; idx++) {
-    const int start = (idx == 1 || idx == 3) ? npa::kStartMin : b.current_start();
+    const int start = (idx == 1 || idx == 3) ? config.start_min() : b.current_start();
     const int length = static_cast<int>(b.uniform(64, 150));
     Shot& shot = b.new_shot("reset", length, start);
     if (idx == 0) {
-      const int slots = (length + 2 * npa::kRoll) * config.nbeam;
+      const int slots = (length + 2 * config.roll()) * config.nbeam;
       shot.reset_after = static_cast<int>(b.uniform(1, slots - 1));
       shot.reset_cycles = static_cast<int>(b.uniform(1, 5));
     }
@@ -756,9 +774,80 @@ void repeat(Builder& b) {
     b.random_events(shot, idx % 2 == 0);
     if (idx > 0) continue;
     Positions pos = b.spread_positions(length);
-    pos[npa::kKnots - 1] = static_cast<uint16_t>(Builder::last_sample(length));
+    pos[npa::kKnots - 1] = static_cast<uint16_t>(b.last_sample(length));
     for (int beam = 0; beam < config.nbeam; beam++) {
       b.focal_law(shot.law[beam], length, shot.start_delay, pos, b.random_aperture());
+    }
+  }
+}
+
+// Growth starts before, inside and after the record, at both ends of the field,
+// and a product past 36 bits. Each beam cycles through the roles.
+void growth(Builder& b) {
+  const Config& config = b.config();
+  const int nch = config.nch;
+  const int roles = 8;
+  const int shots = (roles + config.nbeam - 1) / config.nbeam;
+  const Positions pos = {0, 90, kUnreached, kUnreached,
+                         kUnreached, kUnreached, kUnreached, kUnreached};
+  for (int idx = 0; idx < shots; idx++) {
+    const int length = static_cast<int>(b.uniform(120, 260));
+    const int start = idx == 0 ? static_cast<int>(b.uniform(config.start_min(), 400))
+                               : b.current_start();
+    Shot& shot = b.new_shot("growth", length, start);
+    const int last = b.last_sample(length);
+    for (int beam = 0; beam < config.nbeam; beam++) {
+      const int role = (idx * config.nbeam + beam) % roles;
+      ApertureSpec ap;
+      ap.enable = true;
+      ap.normalize = (role % 2) == 0;
+      ap.center = static_cast<int>(b.uniform(0, 16 * nch - 1));
+      ap.half_start = static_cast<int>(b.uniform(0, 24));
+      ap.half_max = static_cast<int>(b.uniform(6 * nch, 12 * nch));
+      ap.taper = static_cast<int>(b.uniform(0, 4));
+      // Grows to h_max over about span samples from n_g.
+      const auto rate = [&](int span) {
+        return static_cast<int>((int64_t{ap.half_max - ap.half_start} << 16) / std::max(span, 1));
+      };
+      switch (role) {
+        case 0:  // depth zero of a contact probe, S samples before the record
+          ap.growth_start = -start;
+          ap.growth = rate(start + length);
+          break;
+        case 1:  // inside the record
+          ap.growth_start = static_cast<int>(b.uniform(length / 4, length / 2));
+          ap.growth = rate(length / 2);
+          break;
+        case 2:  // inside the leading roll
+          ap.growth_start = static_cast<int>(b.uniform(1 - config.roll(), -1));
+          ap.growth = rate(length);
+          break;
+        case 3:  // after the record
+          ap.growth_start = static_cast<int>(b.uniform(last + 1, 65535));
+          ap.growth = static_cast<int>(b.uniform(1, 0xFFFFF));
+          break;
+        case 4:  // far before, with the product past 36 bits
+          ap.growth_start = -65536;
+          ap.growth = 0xFFFFF;
+          ap.half_max = 0xFFF;
+          break;
+        case 5:  // far before, a slow rate that stays below h_max
+          ap.growth_start = -65536;
+          ap.growth = static_cast<int>(b.uniform(1, 16));
+          ap.half_max = 0xFFF;
+          break;
+        case 6:  // the largest start, never reached
+          ap.growth_start = 65535;
+          ap.growth = 0xFFFFF;
+          break;
+        default:  // zero, the first record sample
+          ap.growth_start = 0;
+          ap.growth = rate(length);
+          break;
+      }
+      b.fill_law(
+          shot.law[beam], pos, [&](int, int) { return b.moderate(length); }, ap,
+          [&](int lane) { return lane % 5 == 0 ? 1023 : static_cast<int>(b.uniform(0, 1023)); });
     }
   }
 }
@@ -767,13 +856,13 @@ void random_laws(Builder& b) {
   const Config& config = b.config();
   for (int idx = 0; idx < 6; idx++) {
     const int start =
-        b.chance(0.3) ? static_cast<int>(b.uniform(npa::kStartMin, 2000)) : b.current_start();
+        b.chance(0.3) ? static_cast<int>(b.uniform(config.start_min(), 2000)) : b.current_start();
     const int length = static_cast<int>(b.uniform(64, 700));
     Shot& shot = b.new_shot("random", length, start);
     shot.sweep_end_markers = static_cast<int>(b.uniform(0, 1));
     for (int beam = 0; beam < config.nbeam; beam++) {
       Positions pos{};
-      for (auto& p : pos) p = static_cast<uint16_t>(b.uniform(0, Builder::last_sample(length) + 3));
+      for (auto& p : pos) p = static_cast<uint16_t>(b.uniform(0, b.last_sample(length) + 3));
       if (b.chance(0.7)) std::sort(pos.begin(), pos.end());
       const bool wild = b.chance(0.5);
       b.fill_law(
@@ -791,7 +880,7 @@ bool build_scenario(Scenario& scenario, const std::string& tests, uint64_t seed)
       {"smoke", smoke},     {"knots", knots},       {"clamp", clamp},
       {"prefire", prefire}, {"aperture", aperture}, {"sequence", sequence},
       {"reset", reset},     {"random", random_laws}, {"bigstart", big_start},
-      {"repeat", repeat},   {"long", long_segment},
+      {"repeat", repeat},   {"growth", growth},      {"long", long_segment},
   };
   std::set<std::string> wanted;
   std::stringstream list(tests);

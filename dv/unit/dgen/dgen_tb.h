@@ -25,6 +25,8 @@ struct Config {
   int addr_bits = 0;
 
   int dly_max() const { return dly_depth - npa::kGuard; }
+  int roll() const { return npa::roll(cps); }
+  int start_min() const { return npa::start_min(cps); }
   int64_t max16() const { return int64_t{16} * dly_max() + 15; }
 };
 
@@ -45,7 +47,7 @@ struct SetupEvent {
 
 struct Shot {
   std::string test;
-  int start_delay = npa::kStartMin;
+  int start_delay = 0;
   int length = npa::kRecLenMin;
   int fire_wall = 0;
   std::array<int, kSlotBeams> law{};

@@ -18,6 +18,8 @@ module tb_dgen
   localparam int FlatWeightW = MaxNch * WeightW;
   localparam int MaxPrinted = 20;
   localparam int DrainLimit = 64;  // cycles that outstanding slots may take to leave
+  localparam int Roll = int'(roll(CLK_PER_SAMPLE));
+  localparam int StartMin = Roll;
 
   // SHOT PLAN FIELDS, as the reference fills them
   localparam int InfoStart = 0;
@@ -98,6 +100,11 @@ module tb_dgen
     input bit [FlatWeightW-1:0] weight
   );
   import "DPI-C" function int dgen_mon_clamp_event(input int cycle);
+  import "DPI-C" function int dgen_mon_wsum(
+    input int cycle,
+    input int tag,
+    input int wsum
+  );
   import "DPI-C" function void dgen_mon_reset(input int cycle);
   import "DPI-C" function int dgen_mon_final(input int cycle);
 
@@ -173,6 +180,38 @@ module tb_dgen
       .ev_clamp_o        (ev_clamp)
   );
 
+  // WEIGHT SUM
+  // The fractional sum runs on the delay outputs with windows of zeros, which is enough to check
+  // its weight sum against the reference weights.
+  logic      [  ChanRdLat-1:0] win_valid_q;
+  logic                        beam_valid;
+  slot_tag_t                   beam_tag;
+  logic      [BeamSampleW-1:0] beam_sample;
+  logic      [      WsumW-1:0] beam_wsum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) win_valid_q <= '0;
+    else win_valid_q <= {win_valid_q[ChanRdLat-2:0], rd_valid};
+  end
+
+  npa_sum #(
+      .NCH(NCH)
+  ) u_sum (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .norm_shift_i(3'd0),
+      .dg_valid_i  (dg_valid),
+      .dg_tag_i    (dg_tag),
+      .dg_phase_i  (dg_phase),
+      .dg_weight_i (dg_weight),
+      .win_valid_i (win_valid_q[ChanRdLat-1]),
+      .win_i       ('0),
+      .beam_valid_o(beam_valid),
+      .beam_tag_o  (beam_tag),
+      .beam_o      (beam_sample),
+      .beam_wsum_o (beam_wsum)
+  );
+
   // LAW MEMORY
   // Knot data comes LawRdLat cycles after the request and holds until the
   // data of the next request replaces it.
@@ -222,7 +261,7 @@ module tb_dgen
         pending = 0;
       end
       in_reset = 1'b1;
-      if ({dg_valid, rd_valid, knot_rd_valid, ev_clamp} !== 4'b0000) begin
+      if ({dg_valid, rd_valid, knot_rd_valid, ev_clamp, beam_valid} !== 5'b00000) begin
         count_errors(1, "an output that is not low in reset");
       end
     end else begin
@@ -271,6 +310,14 @@ module tb_dgen
       end
 
       if (ev_clamp === 1'b1) count_errors(dgen_mon_clamp_event(cycle), "ev_clamp_o");
+
+      if (beam_valid === 1'b1) begin
+        if ($isunknown({beam_tag, beam_wsum})) count_errors(1, "an unknown weight sum");
+        if (beam_sample !== '0) count_errors(1, "a beam sample that is not zero from zero windows");
+        count_errors(dgen_mon_wsum(cycle, int'(beam_tag), int'(beam_wsum)), "a weight sum");
+      end else if (beam_valid !== 1'b0) begin
+        count_errors(1, "an unknown beam_valid_o");
+      end
     end
   end
 
@@ -447,7 +494,7 @@ module tb_dgen
     fire_cycle = setup_cycle + fire_rel;
     slots_issued = 0;
     stopped = 1'b0;
-    for (int n = -int'(Roll); n < length + int'(Roll) && !stopped; n++) begin
+    for (int n = -Roll; n < length + Roll && !stopped; n++) begin
       for (int beam = 0; beam < Nbeam && !stopped; beam++) begin
         stopped = slots_issued == info[InfoSlots] || slots_issued == info[InfoResetAfter];
         if (!stopped) begin
@@ -456,8 +503,8 @@ module tb_dgen
           tag.kind = SlotData;
           tag.beam = BeamW'(beam);
           tag.n = NIdxW'(n);
-          tag.first = n == -int'(Roll);
-          tag.last = n == length + int'(Roll) - 1;
+          tag.first = n == -Roll;
+          tag.last = n == length + Roll - 1;
           tag.ovr = tag.last && info[InfoOvr] != 0;
           slot_valid <= 1'b1;
           slot_tag   <= tag;
