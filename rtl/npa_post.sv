@@ -4,33 +4,35 @@
 module npa_post
   import npa_pkg::*;
 #(
-    parameter int unsigned NBEAM = 4
+    parameter int unsigned NBEAM          = 4,
+    parameter int unsigned CLK_PER_SAMPLE = 4
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  settings_t                               settings_i,
-    input  logic       [    FirHalf-1:0][CoefW-1:0] fir_a_i,
-    input  logic       [    FirHalf-1:0][CoefW-1:0] fir_b_i,
-    input  logic       [   HilCoefs-1:0][CoefW-1:0] hilbert_i,
-    input  tcg_point_t [  TcgPoints-1:0]            tcg_i,
-    input  logic                                    desc_valid_i,
-    input  rec_desc_t                               desc_i,
-    input  logic                                    beam_valid_i,
-    input  slot_tag_t                               beam_tag_i,
-    input  logic       [BeamSampleW-1:0]            beam_i,
-    output logic                                    env_valid_o,
-    output slot_tag_t                               env_tag_o,
-    output logic       [       EnvW-1:0]            env_gained_o,
-    output logic       [       EnvW-1:0]            env_ungained_o,
-    output logic                                    env_trunc_o,
-    output logic       [     AxisDw-1:0]            m_rec_tdata_o,
-    output logic       [     TuserW-1:0]            m_rec_tuser_o,
-    output logic                                    m_rec_tlast_o,
-    output logic                                    m_rec_tvalid_o,
-    input  logic                                    m_rec_tready_i,
-    output logic                                    idle_o,
-    output logic                                    ev_trunc_o,
-    output logic                                    ev_lost_o
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  settings_t                                             settings_i,
+    input  logic       [                  FirHalf-1:0][CoefW-1:0] fir_a_i,
+    input  logic       [                  FirHalf-1:0][CoefW-1:0] fir_b_i,
+    input  logic       [hil_coefs(CLK_PER_SAMPLE)-1:0][CoefW-1:0] hilbert_i,
+    input  tcg_point_t [                TcgPoints-1:0]            tcg_i,
+    input  logic                                                  desc_valid_i,
+    input  rec_desc_t                                             desc_i,
+    input  logic                                                  beam_valid_i,
+    input  slot_tag_t                                             beam_tag_i,
+    input  logic       [              BeamSampleW-1:0]            beam_i,
+    input  logic       [                    WsumW-1:0]            beam_wsum_i,
+    output logic                                                  env_valid_o,
+    output slot_tag_t                                             env_tag_o,
+    output logic       [                     EnvW-1:0]            env_gained_o,
+    output logic       [                     EnvW-1:0]            env_ungained_o,
+    output logic                                                  env_trunc_o,
+    output logic       [                   AxisDw-1:0]            m_rec_tdata_o,
+    output logic       [                   TuserW-1:0]            m_rec_tuser_o,
+    output logic                                                  m_rec_tlast_o,
+    output logic                                                  m_rec_tvalid_o,
+    input  logic                                                  m_rec_tready_i,
+    output logic                                                  idle_o,
+    output logic                                                  ev_trunc_o,
+    output logic                                                  ev_lost_o
 );
 
   localparam int unsigned TagW = $bits(slot_tag_t);
@@ -42,6 +44,7 @@ module npa_post
   logic                          in_valid_q;
   slot_tag_t                     in_tag_q;
   logic signed [BeamSampleW-1:0] in_sample_q;
+  logic        [      WsumW-1:0] in_wsum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,8 +58,27 @@ module npa_post
     if (beam_valid_i) begin
       in_tag_q    <= beam_tag_i;
       in_sample_q <= beam_i;
+      in_wsum_q   <= beam_wsum_i;
     end
   end
+
+  // APERTURE GAIN
+  logic                          norm_valid;
+  slot_tag_t                     norm_tag;
+  logic signed [BeamSampleW-1:0] norm_sample;
+
+  npa_post_norm u_norm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .norm_shift_i(settings_i.norm_shift),
+      .in_valid_i  (in_valid_q),
+      .in_tag_i    (in_tag_q),
+      .in_sample_i (in_sample_q),
+      .in_wsum_i   (in_wsum_q),
+      .out_valid_o (norm_valid),
+      .out_tag_o   (norm_tag),
+      .out_sample_o(norm_sample)
+  );
 
   // FIR
   logic                          fir_valid;
@@ -71,10 +93,10 @@ module npa_post
       .rst_ni  (rst_ni),
       .coef_a_i(fir_a_i),
       .coef_b_i(fir_b_i),
-      .valid_i (in_valid_q),
-      .shift_i (in_valid_q && in_tag_q.kind == SlotData),
-      .sample_i(in_sample_q),
-      .side_i  (in_tag_q),
+      .valid_i (norm_valid),
+      .shift_i (norm_valid && norm_tag.kind == SlotData),
+      .sample_i(norm_sample),
+      .side_i  (norm_tag),
       .valid_o (fir_valid),
       .sample_o(fir_sample),
       .side_o  (fir_tag)
@@ -87,8 +109,9 @@ module npa_post
   slot_tag_t                     hil_tag;
 
   npa_post_hilbert #(
-      .NBEAM (NBEAM),
-      .SIDE_W(TagW)
+      .NBEAM         (NBEAM),
+      .CLK_PER_SAMPLE(CLK_PER_SAMPLE),
+      .SIDE_W        (TagW)
   ) u_hilbert (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -200,7 +223,9 @@ module npa_post
   logic        [SampleW-1:0] tcg_sample;
   logic        [  SampleW:0] tcg_key;
 
-  npa_post_tcg u_tcg (
+  npa_post_tcg #(
+      .CLK_PER_SAMPLE(CLK_PER_SAMPLE)
+  ) u_tcg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .tcg_i      (tcg_i),
@@ -277,8 +302,8 @@ module npa_post
   assign unused_settings = ^{
     settings_i.start_delay,
     settings_i.dc_shift,
-    settings_i.norm_shift,
-    settings_i.pulse_width
+    settings_i.pulse_width,
+    settings_i.fit_span_log2
   };
 
   // ASSERTIONS

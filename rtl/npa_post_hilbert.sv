@@ -1,25 +1,29 @@
-// Antisymmetric 31-tap Hilbert FIR with the matching in-phase delay.
+// Antisymmetric Hilbert FIR of 4 N_H - 1 taps with the in-phase centre tap.
 `include "npa_assert.svh"
 
 module npa_post_hilbert
   import npa_pkg::*;
 #(
-    parameter int unsigned NBEAM  = 4,
-    parameter int unsigned SIDE_W = 1
+    parameter int unsigned NBEAM          = 4,
+    parameter int unsigned CLK_PER_SAMPLE = 4,
+    parameter int unsigned SIDE_W         = 1
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic        [   HilCoefs-1:0][CoefW-1:0] coef_i,
-    input  logic                                     valid_i,
-    input  logic                                     shift_i,
-    input  logic signed [BeamSampleW-1:0]            sample_i,
-    input  logic        [     SIDE_W-1:0]            side_i,
-    output logic                                     valid_o,
-    output logic signed [BeamSampleW-1:0]            inphase_o,
-    output logic signed [BeamSampleW-1:0]            quadrature_o,
-    output logic        [     SIDE_W-1:0]            side_o
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic        [hil_coefs(CLK_PER_SAMPLE)-1:0][CoefW-1:0] coef_i,
+    input  logic                                                   valid_i,
+    input  logic                                                   shift_i,
+    input  logic signed [              BeamSampleW-1:0]            sample_i,
+    input  logic        [                   SIDE_W-1:0]            side_i,
+    output logic                                                   valid_o,
+    output logic signed [              BeamSampleW-1:0]            inphase_o,
+    output logic signed [              BeamSampleW-1:0]            quadrature_o,
+    output logic        [                   SIDE_W-1:0]            side_o
 );
 
+  localparam int unsigned HilCoefs = hil_coefs(CLK_PER_SAMPLE);
+  localparam int unsigned HilDelay = hil_delay(CLK_PER_SAMPLE);
+  localparam int unsigned HilTaps = 2 * HilDelay + 1;
   localparam int unsigned LineLen = (HilTaps - 1) * NBEAM + 1;
   localparam int unsigned PairW = BeamSampleW + 1;
   localparam int unsigned TermW = PairW + CoefW;
@@ -86,7 +90,7 @@ module npa_post_hilbert
   end
 
   // PRE-SUBTRACTORS
-  // Coefficient k weighs y[n-16-2k] - y[n-14+2k].
+  // Coefficient k weighs the taps HilDelay + 1 + 2k and HilDelay - 1 - 2k samples back.
   logic signed [PairW-1:0] pair_diff_q[HilCoefs];
 
   always_ff @(posedge clk_i) begin
@@ -157,9 +161,8 @@ module npa_post_hilbert
 
   // ASSERTIONS
   `NPA_ASSERT_INIT(hil_nbeam_a, NBEAM >= 1 && NBEAM <= MaxNbeam)
-  `NPA_ASSERT_INIT(
-      hil_taps_a,
-      HilTaps == 2 * HilDelay + 1 && HilCoefs == (HilDelay + 1) / 2 && (HilCoefs & (HilCoefs - 1)) == 0)
+  `NPA_ASSERT_INIT(hil_cps_a, CLK_PER_SAMPLE >= 2 && CLK_PER_SAMPLE <= 8)
+  `NPA_ASSERT_INIT(hil_taps_a, HilCoefs == (HilDelay + 1) / 2 && (HilCoefs & (HilCoefs - 1)) == 0)
   `NPA_ASSERT(hil_shift_valid_a, shift_i |-> valid_i)
   `NPA_ASSERT_KNOWN(hil_valid_known_a, valid_o)
 

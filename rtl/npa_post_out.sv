@@ -348,7 +348,9 @@ module npa_post_out
       .count_o    (fifo_count)
   );
 
-  assign {m_rec_tlast_o, m_rec_tuser_o, m_rec_tdata_o} = fifo_rdata;
+  // The FIFO's read data is unknown while it is empty, so tlast is gated to stay known.
+  assign m_rec_tlast_o = m_rec_tvalid_o && fifo_rdata[BeatW-1];
+  assign {m_rec_tuser_o, m_rec_tdata_o} = fifo_rdata[BeatW-2:0];
 
   // RECORD STATE UPDATE
   // An abort closes every open record at once. Each of them has a free closing slot,
@@ -494,6 +496,7 @@ module npa_post_out
   `NPA_ASSERT(out_final_emit_a, final_q |-> emit_q)
   `NPA_ASSERT_KNOWN(out_env_valid_known_a, env_valid_o)
   `NPA_ASSERT_KNOWN(out_push_known_a, fifo_push)
+  `NPA_ASSERT_KNOWN(out_tlast_known_a, {m_rec_tvalid_o, m_rec_tlast_o})
 
   for (genvar b = 0; b < NBEAM; b++) begin : g_park_check
     `NPA_ASSERT(out_abort_park_free_a, slot_abort && open_q[b] |-> !park_q[b])

@@ -3,7 +3,9 @@
 
 module npa_post_tcg
   import npa_pkg::*;
-(
+#(
+    parameter int unsigned CLK_PER_SAMPLE = 4
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  tcg_point_t  [  TcgPoints-1:0] tcg_i,
@@ -24,7 +26,7 @@ module npa_post_tcg
     output logic        [      SampleW:0] key_o         // compared by the decimator
 );
 
-  localparam int unsigned ChainLag = 46;  // record sample n uses the chain at input n + 46
+  localparam int unsigned ChainLag = roll(CLK_PER_SAMPLE) - 1;  // chain input of record sample 0
   localparam int unsigned GainAccW = 32;
   localparam int unsigned GainSplit = GainW / 2;
   localparam int unsigned GainFrac = 12;
@@ -32,10 +34,8 @@ module npa_post_tcg
   localparam int unsigned RfProdW = BeamSampleW + GainW + 1;
   localparam int unsigned EnvShiftW = EnvProdW - GainFrac + 1;
   localparam int unsigned RfShiftW = RfProdW - GainFrac;
-  localparam int unsigned OutFrac = BeamFracW;
   localparam int unsigned PreW = EnvW + 2;
-  localparam int unsigned OutShiftW = PreW - OutFrac;
-
+  localparam int unsigned OutShiftW = PreW - BeamFracW;
   localparam logic [EnvShiftW-1:0] EnvMax = EnvShiftW'((64'd1 << EnvW) - 1);
   localparam logic signed [RfShiftW-1:0] RfMax = RfShiftW'((64'sd1 <<< (BeamSampleW - 1)) - 1);
   localparam logic signed [RfShiftW-1:0] RfMin = -RfMax - RfShiftW'(1);
@@ -283,9 +283,9 @@ module npa_post_tcg
     if (valid_side_q[2]) begin
       gained_f_q <= gained;
       if (env_mode_i) begin
-        pre_q <= $signed({2'b00, gained}) + PreW'(1 << (OutFrac - 1));
+        pre_q <= $signed({2'b00, gained}) + PreW'(1 << (BeamFracW - 1));
       end else begin
-        pre_q <= PreW'(rf) + PreW'(1 << (OutFrac - 1));
+        pre_q <= PreW'(rf) + PreW'(1 << (BeamFracW - 1));
       end
     end
   end
@@ -298,7 +298,7 @@ module npa_post_tcg
   logic        [    SampleW:0] key_q;
   logic        [     EnvW-1:0] gained_q;
 
-  assign out_shift = OutShiftW'(pre_q >>> OutFrac);
+  assign out_shift = OutShiftW'(pre_q >>> BeamFracW);
 
   always_comb begin
     if (env_mode_i) begin
