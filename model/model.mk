@@ -18,7 +18,7 @@ MODEL_OBJS := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_BUILD)/%.o,$(MODEL_SRCS)) \
               $(MODEL_BUILD)/npa_model_dpi.o
 
 # SELF-TESTS
-MODEL_TESTS := test_dsp test_gate test_model test_dpi
+MODEL_TESTS := test_dsp test_gate test_model test_dpi test_timing
 MODEL_TEST_BINS := $(addprefix $(MODEL_BUILD)/,$(MODEL_TESTS))
 
 TEST_TARGETS += model-test

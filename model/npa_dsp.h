@@ -8,11 +8,9 @@
 namespace npa {
 
 // FIXED NUMBERS
-constexpr int kRoll = 47;
 constexpr int kDMin = 8;
 constexpr int kGuard = 32;
 constexpr int kTSetup = 64;
-constexpr int kStartMin = 47;
 constexpr int kTTx = 2;
 constexpr int kTxWindow = 4096;
 constexpr int kTDrain = 512;
@@ -21,9 +19,6 @@ constexpr int kGates = 4;
 constexpr int kMaxima = 4;
 constexpr int kTcgPoints = 16;
 constexpr int kFirHalf = 32;
-constexpr int kHilCoefs = 8;
-constexpr int kHilDelay = 15;
-constexpr int kChainLead = 46;  // chain input index of record sample 0 is n + 46
 constexpr int kMaxChannels = 128;
 constexpr int kMaxBeams = 8;
 constexpr int kRecLenMin = 64;
@@ -31,6 +26,17 @@ constexpr int kRecLenMax = 16384;
 constexpr int kOutFifo = 2048;
 constexpr int kGateFifo = 256;
 constexpr int kGateBeats = 8;
+
+// BUILD-DEPENDENT NUMBERS
+// Hilbert coefficient count N_H: 64 / cps rounded up to a power of two
+constexpr int hil_coefs(int cps) {
+  int count = 8;
+  while (count * cps < 64) count *= 2;
+  return count;
+}
+constexpr int hil_delay(int cps) { return 2 * hil_coefs(cps) - 1; }
+constexpr int roll(int cps) { return 32 + hil_delay(cps); }
+constexpr int start_min(int cps) { return roll(cps); }
 
 namespace dsp {
 
@@ -91,14 +97,17 @@ int64_t delay16(int64_t delay_acc);  // rounded to 1/16 sample, not clamped
 // APERTURE
 struct Aperture {
   bool enable = false;
-  uint32_t center = 0;      // 1/16 element
-  uint32_t half_start = 0;  // 1/16 element
-  uint32_t growth = 0;      // 2^-16 of 1/16 element per sample
-  uint32_t half_max = 0;    // 1/16 element
+  bool normalize = false;    // aperture gain in the echo chain
+  uint32_t center = 0;       // 1/16 element
+  uint32_t half_start = 0;   // 1/16 element
+  uint32_t growth = 0;       // 2^-16 of 1/16 element per sample
+  uint32_t half_max = 0;     // 1/16 element
   uint32_t taper_log2 = 0;
+  int32_t growth_start = 0;  // n_g, record samples
 };
 
-Aperture decode_aperture(uint32_t word4, uint32_t word5, uint32_t word6);
+// Header words 4 to 7 (0x2210 .. 0x221C) of a law.
+Aperture decode_aperture(uint32_t word4, uint32_t word5, uint32_t word6, uint32_t word7 = 0);
 uint32_t half_width(const Aperture& aperture, int n);
 uint32_t taper(const Aperture& aperture, uint32_t half, int channel);
 uint32_t weight(const Aperture& aperture, uint32_t apod, int channel, int n);
@@ -110,21 +119,32 @@ int32_t interpolate(int phase, const int32_t taps[4]);
 double interpolate_exact(int phase, const int32_t taps[4]);
 int32_t beam_normalize(int64_t sum, int norm_shift);
 
+// APERTURE GAIN
+constexpr int kWsumW = 17;
+constexpr int kRecipFracW = 9;
+const std::array<uint32_t, 129>& recip_table();
+uint32_t recip(uint32_t wsum);      // r, with m r close to 2^32
+int recip_exponent(uint32_t wsum);  // e = floor(log2 W)
+int32_t aperture_gain(int32_t beam, uint32_t wsum, int norm_shift);
+// What the aperture-gain stage passes on for one beam sample.
+int32_t post_norm(int32_t beam, uint32_t wsum, int norm_shift, bool norm);
+
 // ECHO PROCESSING
 struct EchoCoefs {
   std::array<int16_t, kFirHalf> fir_a{};
   std::array<int16_t, kFirHalf> fir_b{};
-  std::array<int16_t, kHilCoefs> hilbert{};
+  std::vector<int16_t> hilbert;  // q_1, q_3 .. q_(2 N_H - 1)
 };
 
 struct ChainOut {
   std::vector<int32_t> in_phase;    // Ir[n]
-  std::vector<int32_t> quadrature;  // Q[n + 46]
+  std::vector<int32_t> quadrature;  // Q[n + R - 1]
   std::vector<uint32_t> magnitude;  // Mr[n]
 };
 
-// beam holds b[n] for n = -R .. L + R - 1
-ChainOut echo_chain(const std::vector<int32_t>& beam, int length, const EchoCoefs& coefs);
+// x holds the chain input x[n] for n = -R .. L + R - 1, where R follows the
+// Hilbert length (hilbert.size() = N_H).
+ChainOut echo_chain(const std::vector<int32_t>& x, int length, const EchoCoefs& coefs);
 
 struct Tcg {
   std::array<uint16_t, kTcgPoints> position{};
@@ -168,9 +188,10 @@ struct GateResult {
 };
 
 GateCfg decode_gate(uint32_t word0, uint32_t word1, bool may_follow);
+// The peak fit runs through c - k, c and c + k with k = 2^fit_span_log2.
 GateResult evaluate_gates(const std::vector<uint32_t>& envelope,
                           const std::vector<uint32_t>& ungained,
-                          const std::array<GateCfg, kGates>& cfg);
+                          const std::array<GateCfg, kGates>& cfg, int fit_span_log2);
 
 }  // namespace dsp
 }  // namespace npa

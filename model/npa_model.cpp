@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <stdexcept>
 
+#include "npa_hilbert_table.h"
+
 namespace npa {
 
 namespace {
@@ -11,6 +13,7 @@ namespace {
 constexpr uint32_t kRegId = 0x000;
 constexpr uint32_t kRegParam0 = 0x004;
 constexpr uint32_t kRegParam1 = 0x008;
+constexpr uint32_t kRegParam2 = 0x00C;
 constexpr uint32_t kRegCtrl = 0x010;
 constexpr uint32_t kRegCmd = 0x014;
 constexpr uint32_t kRegStatus = 0x018;
@@ -36,6 +39,7 @@ constexpr uint32_t kRegMode = 0x10C;
 constexpr uint32_t kRegDcShift = 0x110;
 constexpr uint32_t kRegNormShift = 0x114;
 constexpr uint32_t kRegPulseWidth = 0x118;
+constexpr uint32_t kRegFitSpan = 0x11C;
 constexpr uint32_t kRegFirA = 0x1000;
 constexpr uint32_t kRegFirB = 0x1080;
 constexpr uint32_t kRegHilbert = 0x1100;
@@ -69,16 +73,12 @@ constexpr int kErrStartClamp = 7;
 constexpr int kErrOverrange = 8;
 
 constexpr uint32_t kIrqSweepEnd = 1u << 0;
-constexpr uint32_t kIrqError = 1u << 1;
 constexpr uint32_t kIrqSwap = 1u << 5;
 constexpr uint32_t kIrqCommit = 1u << 6;
 constexpr uint32_t kIrqAbortEnd = 1u << 7;
 
 constexpr int kSeqIdle = 0;
 constexpr int kSeqAcquire = 3;
-
-constexpr std::array<int16_t, kHilCoefs> kHilbertReset = {20676, 6415, 3319, 1877,
-                                                          1044,  539,  253,  124};
 
 int log2_ceil(int value) {
   int bits = 0;
@@ -116,6 +116,8 @@ Model::Model(const Config& config) : config_(config) {
   const std::string problem = check_config(config);
   if (!problem.empty()) throw std::invalid_argument(problem);
   law_bits_ = log2_ceil(config.nlaw);
+  roll_ = roll(config.cps);
+  hil_coefs_ = hil_coefs(config.cps);
   norm_reset_ = log2_ceil(config.nch);
   knots_.assign(size_t(config.nlaw) * kKnots * config.nch * 2, 0);
   txap_.assign(size_t(config.nlaw) * config.nch, 0);
@@ -129,10 +131,11 @@ Model::Model(const Config& config) : config_(config) {
 // RESET
 Model::Settings Model::default_settings() const {
   Settings settings;
+  settings.start_delay = static_cast<uint32_t>(start_min(config_.cps));
   settings.norm_shift = static_cast<uint32_t>(norm_reset_);
   settings.echo.fir_a[kFirHalf - 1] = 16384;
   settings.echo.fir_b[kFirHalf - 1] = 16384;
-  settings.echo.hilbert = kHilbertReset;
+  settings.echo.hilbert = hilbert_default(hil_coefs_);
   for (int j = 0; j < kTcgPoints; j++) {
     settings.tcg.position[j] = j == 0 ? 0 : 0xFFFF;
     settings.tcg.gain[j] = 256;
@@ -145,19 +148,27 @@ Model::Settings Model::default_settings() const {
 void Model::reset() {
   shadow_ = default_settings();
   active_ = shadow_;
+  shadow_log_.clear();
+  shadow_folded_ = kKeyStart;
   ctrl_ = 0;
-  err_ = 0;
-  irq_status_ = 0;
+  status_.reset();
   irq_enable_ = 0;
-  ovr_ch_.fill(0);
-  cnt_overrun_ = cnt_trunc_ = cnt_lost_ = cnt_gate_drop_ = 0;
-  cnt_shots_ = cnt_sweeps_ = cnt_skipped_ = 0;
   prf_period_ = 0;
   wdog_ = 4096;
   sweep_next_ = 0;
   active_sweep_ = Sweep{};
   swap_pending_ = false;
   commit_pending_ = false;
+  swap_request_ = Request{};
+  commit_request_ = Request{};
+
+  timed_ = false;
+  event_key_ = 0;
+  write_cycle_ = 0;
+  last_strobe_cycle_ = kKeyStart;
+  strobes_timed_ = false;
+  channel_ = channel_of(active_);
+  channel_changes_.clear();
 
   armed_ = false;
   arm_deferred_ = false;
@@ -177,14 +188,49 @@ void Model::reset() {
 }
 
 // ERRORS AND COUNTERS
-void Model::set_err(int bit) {
-  const uint32_t mask = 1u << bit;
-  if (!(err_ & mask)) irq_status_ |= kIrqError;
-  err_ |= mask;
+void Model::set_err(int bit) { status_.set(event_stamp(), StatusFile::kErr, 1u << bit); }
+
+void Model::bump(int word) { status_.set(event_stamp(), word, 1); }
+
+void Model::raise_irq(uint32_t bits) { status_.set(event_stamp(), StatusFile::kIrq, bits); }
+
+// TIMING
+void Model::use_cycle(int64_t cycle) {
+  timed_ = true;
+  event_key_ = event_key(cycle);
 }
 
-void Model::bump(uint32_t& counter) {
-  if (counter != 0xFFFFFFFFu) counter++;
+void Model::use_untimed() { timed_ = false; }
+
+Stamp Model::stamp_at(int64_t key) { return Stamp{key, ++order_, true}; }
+
+Stamp Model::event_stamp() { return timed_ ? stamp_at(event_key_) : Stamp{0, ++order_, false}; }
+
+Model::Channel Model::channel_of(const Settings& s) const {
+  Channel channel;
+  channel.dc_shift = s.dc_shift;
+  channel.gain_trim = s.gain_trim;
+  return channel;
+}
+
+void Model::take_channel_changes(int64_t limit) {
+  while (!channel_changes_.empty() && channel_changes_.front().key < limit) {
+    channel_ = channel_changes_.front().values;
+    channel_changes_.pop_front();
+  }
+}
+
+bool Model::request_seen(const Request& request, int64_t limit) const {
+  if (limit == kKeyEnd) return request.pending;
+  if (request.pending) return request.set_key < limit;
+  return request.set_key < limit && request.clear_key >= limit;
+}
+
+// History older than kHistoryCycles before the last strobe joins the base values.
+void Model::forget_history() {
+  const int64_t limit = seen_in(last_strobe_cycle_ - kHistoryCycles);
+  status_.fold(limit);
+  if (!commit_pending_) fold_shadow(limit);
 }
 
 // LAW MEMORY AND SEQUENCE TABLES
@@ -234,6 +280,29 @@ uint32_t Model::header_word(int law, int word) const {
 
 // AXI ACCESS
 int Model::axi_write(uint32_t addr, uint32_t data, uint32_t strb) {
+  use_untimed();
+  return write_access(addr, data, strb);
+}
+
+// Commands act in cycle h + 2, so events that a write raises carry that cycle.
+int Model::axi_write_at(int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
+  use_cycle(cycle + 2);
+  write_cycle_ = cycle;
+  return write_access(addr, data, strb);
+}
+
+int Model::axi_read(uint32_t addr, uint32_t* data) {
+  use_untimed();
+  return read_access(addr, data, kKeyEnd);
+}
+
+// A read whose AR handshake is in cycle h returns the values of cycle h + 1.
+int Model::axi_read_at(int64_t cycle, uint32_t addr, uint32_t* data) {
+  use_cycle(cycle);
+  return read_access(addr, data, seen_in(cycle + 1));
+}
+
+int Model::write_access(uint32_t addr, uint32_t data, uint32_t strb) {
   addr &= 0x7FFFFC;
   strb &= 0xF;
 
@@ -263,7 +332,7 @@ int Model::axi_write(uint32_t addr, uint32_t data, uint32_t strb) {
   return write_register(addr, data, byte_mask(strb)) ? kRespOkay : kRespSlverr;
 }
 
-int Model::axi_read(uint32_t addr, uint32_t* data) {
+int Model::read_access(uint32_t addr, uint32_t* data, int64_t limit) {
   addr &= 0x7FFFFC;
   *data = 0;
 
@@ -291,16 +360,16 @@ int Model::axi_read(uint32_t addr, uint32_t* data) {
   }
 
   bool mapped = false;
-  const uint32_t value = read_register(addr, &mapped);
+  const uint32_t value = read_register(addr, &mapped, limit);
   if (!mapped) return kRespSlverr;
   *data = value;
   return kRespOkay;
 }
 
 // REGISTER FILE
-uint32_t Model::read_register(uint32_t addr, bool* mapped) const {
+uint32_t Model::read_register(uint32_t addr, bool* mapped, int64_t limit) const {
   *mapped = true;
-  const Settings& s = shadow_;
+  const auto word_at = [&](int word) { return status_.at(limit)[word]; };
   switch (addr) {
     case kRegId:
       return kIdValue;
@@ -309,39 +378,36 @@ uint32_t Model::read_register(uint32_t addr, bool* mapped) const {
              uint32_t(config_.nbeam) << 12 | uint32_t(config_.adc_w) << 16;
     case kRegParam1:
       return uint32_t(config_.dly_depth & 0xFFFF) | uint32_t(config_.nlaw) << 16;
+    case kRegParam2:
+      return uint32_t(roll_) | uint32_t(hil_coefs_) << 8;
     case kRegCtrl:
       return ctrl_;
     case kRegCmd:
       return 0;
     case kRegStatus:
       return uint32_t(armed_) | uint32_t(shot_.active ? kSeqAcquire : kSeqIdle) << 1 |
-             uint32_t(swap_pending_) << 4 | uint32_t(commit_pending_) << 5 |
-             uint32_t(!shot_.active) << 6 | uint32_t(position_ & 0xFFFF) << 16;
+             uint32_t(request_seen(swap_request_, limit)) << 4 |
+             uint32_t(request_seen(commit_request_, limit)) << 5 | uint32_t(!shot_.active) << 6 |
+             uint32_t(position_ & 0xFFFF) << 16;
     case kRegErr:
-      return err_;
+      return word_at(StatusFile::kErr);
     case kRegIrqStatus:
-      return irq_status_;
+      return word_at(StatusFile::kIrq);
     case kRegIrqEnable:
       return irq_enable_;
     case kRegOvrCh:
     case kRegOvrCh + 4:
     case kRegOvrCh + 8:
     case kRegOvrCh + 12:
-      return ovr_ch_[(addr - kRegOvrCh) >> 2];
+      return word_at(StatusFile::kOvr0 + int((addr - kRegOvrCh) >> 2));
     case kRegCntOverrun:
-      return cnt_overrun_;
     case kRegCntTrunc:
-      return cnt_trunc_;
     case kRegCntLost:
-      return cnt_lost_;
     case kRegCntGateDrop:
-      return cnt_gate_drop_;
     case kRegCntShots:
-      return cnt_shots_;
     case kRegCntSweeps:
-      return cnt_sweeps_;
     case kRegCntSkipped:
-      return cnt_skipped_;
+      return word_at(StatusFile::kCntOverrun + int((addr - kRegCntOverrun) >> 2));
     case kRegPrfPeriod:
       return prf_period_;
     case kRegWdog:
@@ -351,55 +417,89 @@ uint32_t Model::read_register(uint32_t addr, bool* mapped) const {
     case kRegSweepActive:
       return active_sweep_.table | uint32_t(active_sweep_.bank_a) << 1 |
              uint32_t(active_sweep_.bank_b) << 2 | active_sweep_.seq_len << 16;
+    default:
+      break;
+  }
+  uint32_t value = 0;
+  if (!read_setting(shadow_log_.empty() ? shadow_ : shadow_at(limit), addr, &value)) {
+    *mapped = false;
+    return 0;
+  }
+  return value;
+}
+
+bool Model::read_setting(const Settings& s, uint32_t addr, uint32_t* value) const {
+  switch (addr) {
     case kRegStartDelay:
-      return s.start_delay;
+      *value = s.start_delay;
+      return true;
     case kRegRecLen:
-      return s.rec_len;
+      *value = s.rec_len;
+      return true;
     case kRegDecim:
-      return s.decim;
+      *value = s.decim;
+      return true;
     case kRegMode:
-      return s.mode;
+      *value = s.mode;
+      return true;
     case kRegDcShift:
-      return s.dc_shift;
+      *value = s.dc_shift;
+      return true;
     case kRegNormShift:
-      return s.norm_shift;
+      *value = s.norm_shift;
+      return true;
     case kRegPulseWidth:
-      return s.pulse_width;
+      *value = s.pulse_width;
+      return true;
+    case kRegFitSpan:
+      *value = s.fit_span_log2;
+      return true;
     default:
       break;
   }
   if (addr >= kRegFirA && addr < kRegFirA + 4 * kFirHalf) {
-    return uint16_t(s.echo.fir_a[(addr - kRegFirA) >> 2]);
+    *value = uint16_t(s.echo.fir_a[(addr - kRegFirA) >> 2]);
+    return true;
   }
   if (addr >= kRegFirB && addr < kRegFirB + 4 * kFirHalf) {
-    return uint16_t(s.echo.fir_b[(addr - kRegFirB) >> 2]);
+    *value = uint16_t(s.echo.fir_b[(addr - kRegFirB) >> 2]);
+    return true;
   }
-  if (addr >= kRegHilbert && addr < kRegHilbert + 4 * kHilCoefs) {
-    return uint16_t(s.echo.hilbert[(addr - kRegHilbert) >> 2]);
+  if (addr >= kRegHilbert && addr < kRegHilbert + 4u * hil_coefs_) {
+    *value = uint16_t(s.echo.hilbert[(addr - kRegHilbert) >> 2]);
+    return true;
   }
   if (addr >= kRegTcg && addr < kRegTcg + 8 * kTcgPoints) {
     const int point = (addr - kRegTcg) >> 3;
-    if ((addr & 4) == 0) return s.tcg.position[point] | uint32_t(s.tcg.gain[point]) << 16;
-    return static_cast<uint32_t>(s.tcg.slope[point]);
+    if ((addr & 4) == 0) {
+      *value = s.tcg.position[point] | uint32_t(s.tcg.gain[point]) << 16;
+    } else {
+      *value = static_cast<uint32_t>(s.tcg.slope[point]);
+    }
+    return true;
   }
   if (addr >= kRegGainTrim && addr < kRegGainTrim + 4u * config_.nch) {
-    return s.gain_trim[(addr - kRegGainTrim) >> 2];
+    *value = s.gain_trim[(addr - kRegGainTrim) >> 2];
+    return true;
   }
-  *mapped = false;
-  return 0;
+  return false;
 }
 
 bool Model::write_register(uint32_t addr, uint32_t data, uint32_t mask) {
+  // The old value is the one just before the write changes the register.
+  const int64_t before = timed_ ? write_key(write_cycle_) : kKeyEnd;
   bool mapped = false;
-  const uint32_t old = read_register(addr, &mapped);
+  const uint32_t old = read_register(addr, &mapped, before);
   if (!mapped) return false;
   const uint32_t merged = (old & ~mask) | (data & mask);
   const uint32_t ones = data & mask;
+  const Stamp change = timed_ ? stamp_at(write_key(write_cycle_)) : Stamp{0, ++order_, false};
 
   switch (addr) {
     case kRegId:
     case kRegParam0:
     case kRegParam1:
+    case kRegParam2:
     case kRegStatus:
     case kRegSweepActive:
       return true;
@@ -410,10 +510,10 @@ bool Model::write_register(uint32_t addr, uint32_t data, uint32_t mask) {
       command(ones);
       return true;
     case kRegErr:
-      err_ &= ~ones;
+      status_.clear(change, StatusFile::kErr, ones);
       return true;
     case kRegIrqStatus:
-      irq_status_ &= ~ones;
+      status_.clear(change, StatusFile::kIrq, ones);
       return true;
     case kRegIrqEnable:
       irq_enable_ = merged & 0xFF;
@@ -422,29 +522,17 @@ bool Model::write_register(uint32_t addr, uint32_t data, uint32_t mask) {
     case kRegOvrCh + 4:
     case kRegOvrCh + 8:
     case kRegOvrCh + 12:
-      ovr_ch_[(addr - kRegOvrCh) >> 2] &= ~ones;
+      status_.clear(change, StatusFile::kOvr0 + int((addr - kRegOvrCh) >> 2), ones);
       return true;
     // Any write clears a counter whole, whatever its byte enables.
     case kRegCntOverrun:
-      cnt_overrun_ = 0;
-      return true;
     case kRegCntTrunc:
-      cnt_trunc_ = 0;
-      return true;
     case kRegCntLost:
-      cnt_lost_ = 0;
-      return true;
     case kRegCntGateDrop:
-      cnt_gate_drop_ = 0;
-      return true;
     case kRegCntShots:
-      cnt_shots_ = 0;
-      return true;
     case kRegCntSweeps:
-      cnt_sweeps_ = 0;
-      return true;
     case kRegCntSkipped:
-      cnt_skipped_ = 0;
+      status_.clear(change, StatusFile::kCntOverrun + int((addr - kRegCntOverrun) >> 2), ~0u);
       return true;
     case kRegPrfPeriod:
       prf_period_ = merged;
@@ -459,19 +547,33 @@ bool Model::write_register(uint32_t addr, uint32_t data, uint32_t mask) {
       return true;
     }
     default:
-      return write_shadow(addr, merged);
+      break;
   }
+
+  // SHADOWED SETTINGS
+  // START_CLAMP is set with the register, at the end of cycle h + 1.
+  if (addr == kRegStartDelay && (merged & 0xFFFF) < uint32_t(roll_)) {
+    status_.set(timed_ ? stamp_at(event_key(write_cycle_ + 1)) : Stamp{0, ++order_, false},
+                StatusFile::kErr, 1u << kErrStartClamp);
+  }
+  if (!timed_) {
+    fold_shadow(kKeyEnd);
+    return write_setting(shadow_, addr, merged);
+  }
+  if (change.key <= shadow_folded_) {
+    throw std::logic_error("shadow write given after a commit or history that follows it");
+  }
+  const ShadowWrite entry{change.key, addr, merged};
+  const auto place = std::upper_bound(shadow_log_.begin(), shadow_log_.end(), entry,
+                                      [](const ShadowWrite& a, const ShadowWrite& b) { return a.key < b.key; });
+  shadow_log_.insert(place, entry);
+  return true;
 }
 
-bool Model::write_shadow(uint32_t addr, uint32_t merged) {
-  Settings& s = shadow_;
+bool Model::write_setting(Settings& s, uint32_t addr, uint32_t merged) const {
   switch (addr) {
     case kRegStartDelay:
-      s.start_delay = merged & 0xFFFF;
-      if (s.start_delay < uint32_t(kStartMin)) {
-        s.start_delay = kStartMin;
-        set_err(kErrStartClamp);
-      }
+      s.start_delay = std::max<uint32_t>(merged & 0xFFFF, static_cast<uint32_t>(roll_));
       return true;
     case kRegRecLen:
       s.rec_len = std::min<uint32_t>(kRecLenMax, std::max<uint32_t>(kRecLenMin, merged & 0x7FFF));
@@ -491,6 +593,9 @@ bool Model::write_shadow(uint32_t addr, uint32_t merged) {
     case kRegPulseWidth:
       s.pulse_width = std::max<uint32_t>(1, merged & 0xFF);
       return true;
+    case kRegFitSpan:
+      s.fit_span_log2 = merged & 0x3;
+      return true;
     default:
       break;
   }
@@ -502,7 +607,7 @@ bool Model::write_shadow(uint32_t addr, uint32_t merged) {
     s.echo.fir_b[(addr - kRegFirB) >> 2] = static_cast<int16_t>(merged & 0xFFFF);
     return true;
   }
-  if (addr >= kRegHilbert && addr < kRegHilbert + 4 * kHilCoefs) {
+  if (addr >= kRegHilbert && addr < kRegHilbert + 4u * hil_coefs_) {
     s.echo.hilbert[(addr - kRegHilbert) >> 2] = static_cast<int16_t>(merged & 0xFFFF);
     return true;
   }
@@ -523,16 +628,42 @@ bool Model::write_shadow(uint32_t addr, uint32_t merged) {
   return false;
 }
 
+Model::Settings Model::shadow_at(int64_t limit) const {
+  Settings s = shadow_;
+  for (const ShadowWrite& entry : shadow_log_) {
+    if (entry.key >= limit) break;
+    write_setting(s, entry.addr, entry.merged);
+  }
+  return s;
+}
+
+void Model::fold_shadow(int64_t limit) {
+  size_t count = 0;
+  while (count < shadow_log_.size() && shadow_log_[count].key < limit) {
+    write_setting(shadow_, shadow_log_[count].addr, shadow_log_[count].merged);
+    shadow_folded_ = std::max(shadow_folded_, shadow_log_[count].key);
+    count++;
+  }
+  shadow_log_.erase(shadow_log_.begin(), shadow_log_.begin() + static_cast<std::ptrdiff_t>(count));
+}
+
 // COMMANDS
 void Model::command(uint32_t bits) {
   const bool stop = bits & (kCmdDisarm | kCmdAbort);
-  if (bits & kCmdSwap) swap_pending_ = true;
-  if (bits & kCmdCommit) commit_pending_ = true;
+  const int64_t request_key = timed_ ? write_key(write_cycle_) : kKeyStart;
+  if (bits & kCmdSwap) {
+    swap_pending_ = true;
+    swap_request_ = Request{true, timed_, write_cycle_, request_key, kKeyStart};
+  }
+  if (bits & kCmdCommit) {
+    commit_pending_ = true;
+    commit_request_ = Request{true, timed_, write_cycle_, request_key, kKeyStart};
+  }
 
   if (bits & kCmdAbort) {
     abort_shot();
     abort_by_command_ = true;
-    irq_status_ |= kIrqAbortEnd;
+    raise_irq(kIrqAbortEnd);
   }
   if (stop) {
     armed_ = false;
@@ -559,28 +690,89 @@ void Model::arm() {
   position_ = 0;
 }
 
-void Model::apply_pending() {
-  if (swap_pending_) {
-    active_sweep_.table = sweep_next_ & 1;
-    active_sweep_.bank_a = (sweep_next_ >> 1) & 1;
-    active_sweep_.bank_b = (sweep_next_ >> 2) & 1;
-    active_sweep_.seq_len = (sweep_next_ >> 16) & 0x1FF;
-    swap_pending_ = false;
-    irq_status_ |= kIrqSwap;
+void Model::apply_swap(const Stamp& at) {
+  active_sweep_.table = sweep_next_ & 1;
+  active_sweep_.bank_a = (sweep_next_ >> 1) & 1;
+  active_sweep_.bank_b = (sweep_next_ >> 2) & 1;
+  active_sweep_.seq_len = (sweep_next_ >> 16) & 0x1FF;
+  swap_pending_ = false;
+  swap_request_.pending = false;
+  swap_request_.clear_key = at.timed ? at.key : kKeyStart;
+  status_.set(at, StatusFile::kIrq, kIrqSwap);
+}
+
+// A commit in cycle c takes the shadow as it is in cycle c, and its values act from c + 1.
+void Model::apply_commit(const Stamp& at) {
+  const int64_t shadow_limit = at.timed ? at.key - 1 : kKeyEnd;
+  if (at.timed && shadow_folded_ >= shadow_limit) {
+    throw std::logic_error("commit cycle given after shadow writes that follow it were taken");
   }
-  if (commit_pending_) {
-    active_ = shadow_;
-    commit_pending_ = false;
-    irq_status_ |= kIrqCommit;
+  fold_shadow(shadow_limit);
+  active_ = shadow_;
+  const Channel values = channel_of(active_);
+  if (at.timed) {
+    if (strobes_timed_ && event_key(last_strobe_cycle_) > at.key + 1) {
+      throw std::logic_error("commit cycle given after a strobe that it applies to");
+    }
+    channel_changes_.push_back(ChannelChange{at.key, values});
+  } else {
+    channel_changes_.clear();
+    channel_ = values;
+  }
+  commit_pending_ = false;
+  commit_request_.pending = false;
+  commit_request_.clear_key = at.timed ? at.key : kKeyStart;
+  status_.set(at, StatusFile::kIrq, kIrqCommit);
+}
+
+// A commit requested by a timed write waits for its cycle from commit_at. If it must apply
+// without one, strobes since h + 3 may already have used the old channel settings, and the
+// model refuses to guess when the commit changes them.
+void Model::check_untimed_commit() {
+  if (!strobes_timed_ || last_strobe_cycle_ < commit_request_.cycle + 3) return;
+  const Settings next = shadow_at(kKeyEnd);
+  const Channel& now = channel_changes_.empty() ? channel_ : channel_changes_.back().values;
+  bool same = next.dc_shift == now.dc_shift;
+  for (int i = 0; i < config_.nch; i++) same = same && next.gain_trim[i] == now.gain_trim[i];
+  if (!same) {
+    throw std::logic_error(
+        "a commit of new channel settings applied while strobes ran, and its cycle was not given");
+  }
+}
+
+void Model::apply_pending(bool at_fire) {
+  if (swap_pending_) apply_swap(event_stamp());
+  if (commit_pending_ && (!commit_request_.timed || at_fire)) {
+    if (commit_request_.timed) check_untimed_commit();
+    apply_commit(Stamp{0, ++order_, false});
   }
 }
 
 // A boundary is an idle sequencer that is disarmed or armed at position 0.
-void Model::try_boundary() {
-  if (!shot_.active && (!armed_ || position_ == 0)) apply_pending();
+void Model::try_boundary(bool at_fire) {
+  if (!shot_.active && (!armed_ || position_ == 0)) apply_pending(at_fire);
 }
 
-void Model::sync() { apply_pending(); }
+void Model::sync() {
+  use_untimed();
+  apply_pending(true);
+}
+
+void Model::commit_at(int64_t cycle) {
+  use_cycle(cycle);
+  if (!commit_pending_) throw std::logic_error("commit cycle given with no commit pending");
+  if (commit_request_.timed && cycle < commit_request_.cycle + 2) {
+    throw std::logic_error("commit cycle given before h + 2 of its request");
+  }
+  apply_commit(stamp_at(event_key(cycle)));
+}
+
+// The model places a swap itself at the sweep boundary, so a swap it has applied already is
+// not taken again.
+void Model::swap_at(int64_t cycle) {
+  use_cycle(cycle);
+  if (swap_pending_) apply_swap(stamp_at(event_key(cycle)));
+}
 
 void Model::after_shot() {
   shot_.active = false;
@@ -592,8 +784,8 @@ void Model::after_shot() {
 }
 
 void Model::sweep_end() {
-  irq_status_ |= kIrqSweepEnd;
-  bump(cnt_sweeps_);
+  raise_irq(kIrqSweepEnd);
+  bump(StatusFile::kCntSweeps);
 }
 
 void Model::advance_position() {
@@ -618,6 +810,11 @@ bool Model::entry_valid(uint32_t raw, bool flag) {
 }
 
 int Model::fire() {
+  if (strobes_timed_) {
+    use_cycle(last_strobe_cycle_);
+  } else {
+    use_untimed();
+  }
   abort_by_command_ = false;
   if (wall_ == 0 || shot_.active || !armed_) return -1;
 
@@ -625,7 +822,7 @@ int Model::fire() {
   int wraps = 0;
   while (true) {
     if (position_ == 0) {
-      try_boundary();
+      try_boundary(true);
       if (++wraps > 2) return -1;
     }
     if (!armed_ || active_sweep_.seq_len == 0) return -1;
@@ -635,7 +832,7 @@ int Model::fire() {
       start_shot(raw);
       return entry;
     }
-    bump(cnt_skipped_);
+    bump(StatusFile::kCntSkipped);
     if (position_ == static_cast<int>(active_sweep_.seq_len) - 1) sweep_end();
     advance_position();
   }
@@ -656,10 +853,10 @@ void Model::start_shot(uint32_t raw) {
   shot_.ovr = last_strobe_ovr_;
   shot_.tracing = trace_depth_ > 0;
   shot_.settings = active_;
-  shot_.next_n = -kRoll;
+  shot_.next_n = -roll_;
 
   // RECEIVE LAWS
-  const int length = static_cast<int>(active_.rec_len) + 2 * kRoll;
+  const int length = static_cast<int>(active_.rec_len) + 2 * roll_;
   for (int b = 0; b < config_.nbeam; b++) {
     BeamShot beam;
     beam.law = rx_base | ((rx_law % half + b) % half);
@@ -673,7 +870,7 @@ void Model::start_shot(uint32_t raw) {
     }
     beam.delay.start(config_.nch, positions, knots);
     beam.aperture = dsp::decode_aperture(header_word(beam.law, 4), header_word(beam.law, 5),
-                                         header_word(beam.law, 6));
+                                         header_word(beam.law, 6), header_word(beam.law, 7));
     beam.apod.resize(config_.nch);
     for (int i = 0; i < config_.nch; i++) {
       beam.apod[i] = (txap_[size_t(beam.law) * config_.nch + i] >> 16) & 0x3FF;
@@ -683,6 +880,7 @@ void Model::start_shot(uint32_t raw) {
                                        header_word(beam.law, 9 + 2 * g), g > 0);
     }
     beam.fixed.reserve(length);
+    beam.wsum.reserve(length);
     if (shot_.tracing) beam.exact.reserve(length);
     shot_.beams.push_back(std::move(beam));
   }
@@ -704,7 +902,7 @@ void Model::start_shot(uint32_t raw) {
   }
   if (cut) set_err(kErrTxCut);
 
-  bump(cnt_shots_);
+  bump(StatusFile::kCntShots);
   advance_position();
 }
 
@@ -717,16 +915,38 @@ bool Model::fire_times(int channel, int* start, int* width) const {
 
 // CHANNELS
 void Model::strobe(const int* adc, const int* ovr) {
+  use_untimed();
+  take_channel_changes(kKeyEnd);
+  channel_strobe(adc, ovr);
+}
+
+// A strobe in cycle t uses the channel settings active in cycle t.
+void Model::strobe_at(int64_t cycle, const int* adc, const int* ovr) {
+  if (strobes_timed_ && cycle <= last_strobe_cycle_) {
+    throw std::logic_error("strobe cycles must increase");
+  }
+  strobes_timed_ = true;
+  last_strobe_cycle_ = cycle;
+  use_cycle(cycle);
+  take_channel_changes(seen_in(cycle));
+  channel_strobe(adc, ovr);
+  if ((wall_ & 0xFF) == 0) forget_history();
+}
+
+void Model::channel_strobe(const int* adc, const int* ovr) {
   abort_by_command_ = false;
-  bool any_ovr = false;
+  std::array<uint32_t, 4> over{};
   for (int i = 0; i < config_.nch; i++) {
     const int32_t x16 = dsp::adc_to_x16(adc[i], config_.adc_w);
-    const int32_t y = dc_[i].step(x16, static_cast<int>(active_.dc_shift));
-    ring_[i][wall_ & ring_mask_] = dsp::gain_trim(y, active_.gain_trim[i]);
-    if (ovr[i] & 1) {
-      ovr_ch_[i / 32] |= 1u << (i % 32);
-      any_ovr = true;
-    }
+    const int32_t y = dc_[i].step(x16, static_cast<int>(channel_.dc_shift));
+    ring_[i][wall_ & ring_mask_] = dsp::gain_trim(y, channel_.gain_trim[i]);
+    if (ovr[i] & 1) over[i / 32] |= 1u << (i % 32);
+  }
+  bool any_ovr = false;
+  for (int word = 0; word < 4; word++) {
+    if (over[word] == 0) continue;
+    status_.set(event_stamp(), StatusFile::kOvr0 + word, over[word]);
+    any_ovr = true;
   }
   if (any_ovr) set_err(kErrOverrange);
   last_strobe_ovr_ = any_ovr;
@@ -738,7 +958,7 @@ void Model::strobe(const int* adc, const int* ovr) {
     if (n == shot_.next_n) {
       form_sample(n);
       shot_.next_n++;
-      if (n == int64_t(s.rec_len) + kRoll - 1) finish_shot();
+      if (n == int64_t(s.rec_len) + roll_ - 1) finish_shot();
     }
   }
   wall_++;
@@ -763,6 +983,7 @@ void Model::form_sample(int64_t n) {
   for (BeamShot& beam : shot_.beams) {
     beam.delay.load(static_cast<int>(n));
     int64_t sum = 0;
+    uint32_t wsum = 0;
     double exact = 0.0;
     bool clamped = false;
     for (int i = 0; i < config_.nch; i++) {
@@ -779,12 +1000,14 @@ void Model::form_sample(int64_t n) {
       const int32_t v = dsp::interpolate(phase, taps);
       const uint32_t w = dsp::weight(beam.aperture, beam.apod[i], i, static_cast<int>(n));
       sum += int64_t{v} * w;
+      wsum += w;
       if (tracing) {
         exact += dsp::interpolate_exact(phase, taps) *
                  dsp::weight_exact(beam.aperture, beam.apod[i], i, static_cast<int>(n));
       }
     }
     beam.fixed.push_back(dsp::beam_normalize(sum, static_cast<int>(s.norm_shift)));
+    beam.wsum.push_back(wsum);
     if (tracing) beam.exact.push_back(exact * scale);
     if (clamped) {
       beam.clamp = true;
@@ -795,6 +1018,14 @@ void Model::form_sample(int64_t n) {
 }
 
 // RECORDS AND GATE RESULTS
+std::vector<int32_t> Model::chain_input(const BeamShot& beam, int norm_shift) const {
+  std::vector<int32_t> input(beam.fixed.size());
+  for (size_t k = 0; k < input.size(); k++) {
+    input[k] = dsp::post_norm(beam.fixed[k], beam.wsum[k], norm_shift, beam.aperture.normalize);
+  }
+  return input;
+}
+
 void Model::finish_shot() {
   const Settings& s = shot_.settings;
   const int length = static_cast<int>(s.rec_len);
@@ -803,7 +1034,8 @@ void Model::finish_shot() {
 
   for (int b = 0; b < config_.nbeam; b++) {
     const BeamShot& beam = shot_.beams[b];
-    const dsp::ChainOut chain = dsp::echo_chain(beam.fixed, length, s.echo);
+    const std::vector<int32_t> input = chain_input(beam, static_cast<int>(s.norm_shift));
+    const dsp::ChainOut chain = dsp::echo_chain(input, length, s.echo);
 
     std::vector<uint32_t> envelope(length);
     std::vector<uint16_t> samples(length);
@@ -833,7 +1065,7 @@ void Model::finish_shot() {
     rec_queue_[b].push_back(closing);
 
     // GATE BEATS
-    const dsp::GateResult result = dsp::evaluate_gates(envelope, chain.magnitude, beam.gates);
+    const dsp::GateResult result = dsp::evaluate_gates(envelope, chain.magnitude, beam.gates, static_cast<int>(s.fit_span_log2));
     std::array<uint64_t, kGateBeats> data{};
     data[0] = uint64_t(beam.law) | uint64_t(b) << 8 | uint64_t(shot_.entry & 0xFFFF) << 16 |
               uint64_t(shot_.ovr) << 34 | uint64_t(beam.clamp) << 35 |
@@ -858,7 +1090,7 @@ void Model::finish_shot() {
       gate_queue_[b].push_back(beat);
     }
 
-    if (shot_.tracing && trace_depth_ > 0) keep_trace(beam, b);
+    if (shot_.tracing && trace_depth_ > 0) keep_trace(beam, b, input);
   }
 
   if (shot_.sweep_last) sweep_end();
@@ -869,7 +1101,7 @@ void Model::finish_shot() {
 void Model::abort_shot() {
   if (!shot_.active) return;
   const Settings& s = shot_.settings;
-  if (shot_.next_n > -kRoll) {
+  if (shot_.next_n > -roll_) {
     // Records that have started close with ABORT. Their data beats stand for any content.
     const size_t count = (s.rec_len + s.decim - 1) / s.decim;
     for (int b = 0; b < config_.nbeam; b++) {
@@ -907,9 +1139,14 @@ void Model::abort_shot() {
 void Model::abort() {
   // A CMD.ABORT already passed through axi_write ends the shot; the same event is not taken twice.
   if (abort_by_command_) return;
+  if (strobes_timed_) {
+    use_cycle(last_strobe_cycle_);
+  } else {
+    use_untimed();
+  }
   abort_shot();
   set_err(kErrWdog);
-  irq_status_ |= kIrqAbortEnd;
+  raise_irq(kIrqAbortEnd);
   armed_ = false;
   arm_deferred_ = false;
   try_boundary();

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "npa_dsp.h"
+#include "npa_timeline.h"
 
 namespace npa {
 
@@ -38,8 +39,11 @@ struct BeamTrace {
   int beam = 0;
   int law = 0;
   int norm_shift = 0;
-  std::vector<int32_t> fixed;  // b[n], 1/64 LSB
-  std::vector<double> exact;   // same sum in double precision, same scale, unsaturated
+  bool normalize = false;       // NORM bit of the receive law
+  std::vector<int32_t> fixed;   // b[n], 1/64 LSB
+  std::vector<double> exact;    // same sum in double precision, same scale, unsaturated
+  std::vector<uint32_t> wsum;   // W[n]
+  std::vector<int32_t> input;   // x[n], the chain input after the aperture gain
 };
 
 class Model {
@@ -50,12 +54,29 @@ class Model {
   void reset();
 
   // PORT EVENTS
+  // A write is given to the model when the block serves it, once both its address
+  // and its data have been taken. Law memory and sequence table writes are then
+  // checked against the sweep configuration active at that moment, so a swap that
+  // applies while the data of a write is still to come decides its response.
   int axi_write(uint32_t addr, uint32_t data, uint32_t strb);
   int axi_read(uint32_t addr, uint32_t* data);
   void strobe(const int* adc, const int* ovr);
   int fire();
   void abort();
   void sync();
+
+  // TIMED PORT EVENTS
+  // The same events with the cycle they happen in, all on one cycle count. A write gives h, the
+  // cycle in which the later of its AW and W handshakes completes, and a read the cycle of its
+  // AR handshake. Strobes come in cycle order. commit_at and swap_at give the cycle c in which a
+  // commit or swap applied, and commit_at must come before any strobe of cycle c + 1 or later.
+  // Status words keep a history of kHistoryCycles, so an access may be given that much late.
+  int axi_write_at(int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb);
+  int axi_read_at(int64_t cycle, uint32_t addr, uint32_t* data);
+  void strobe_at(int64_t cycle, const int* adc, const int* ovr);
+  void commit_at(int64_t cycle);
+  void swap_at(int64_t cycle);
+  static constexpr int64_t kHistoryCycles = 4096;
 
   // EXPECTED STREAMS
   int rec_avail(int beam) const;
@@ -74,19 +95,48 @@ class Model {
   bool armed() const { return armed_; }
   bool shot_active() const { return shot_.active; }
   int position() const { return position_; }
+  int16_t stored_sample(int channel, uint64_t wall) const { return ring_[channel][wall & ring_mask_]; }
 
  private:
   struct Settings {
-    uint32_t start_delay = kStartMin;
+    uint32_t start_delay = 0;
     uint32_t rec_len = kRecLenMin;
     uint32_t decim = 1;
     uint32_t mode = 0;
     uint32_t dc_shift = 0;
     uint32_t norm_shift = 0;
     uint32_t pulse_width = 8;
+    uint32_t fit_span_log2 = 2;
     dsp::EchoCoefs echo;
     dsp::Tcg tcg;
     std::array<uint16_t, kMaxChannels> gain_trim{};
+  };
+
+  // DC_SHIFT and the gain trims as the strobes use them
+  struct Channel {
+    uint32_t dc_shift = 0;
+    std::array<uint16_t, kMaxChannels> gain_trim{};
+  };
+
+  struct ChannelChange {
+    int64_t key = 0;
+    Channel values;
+  };
+
+  // A shadow write waits here until a commit or a read needs the shadow at a given key.
+  struct ShadowWrite {
+    int64_t key = 0;
+    uint32_t addr = 0;
+    uint32_t merged = 0;
+  };
+
+  // The last swap or commit request, for STATUS read at an earlier cycle
+  struct Request {
+    bool pending = false;
+    bool timed = false;
+    int64_t cycle = 0;
+    int64_t set_key = kKeyStart;
+    int64_t clear_key = kKeyStart;
   };
 
   struct Sweep {
@@ -104,6 +154,7 @@ class Model {
     std::array<dsp::GateCfg, kGates> gates{};
     bool clamp = false;
     std::vector<int32_t> fixed;
+    std::vector<uint32_t> wsum;
     std::vector<double> exact;
   };
 
@@ -117,17 +168,37 @@ class Model {
     bool tracing = false;
     Settings settings;
     std::vector<BeamShot> beams;
-    int64_t next_n = -kRoll;
+    int64_t next_n = 0;
   };
 
   // REGISTERS
   Settings default_settings() const;
-  uint32_t read_register(uint32_t addr, bool* mapped) const;
+  int write_access(uint32_t addr, uint32_t data, uint32_t strb);
+  int read_access(uint32_t addr, uint32_t* data, int64_t limit);
+  uint32_t read_register(uint32_t addr, bool* mapped, int64_t limit) const;
   bool write_register(uint32_t addr, uint32_t data, uint32_t mask);
-  bool write_shadow(uint32_t addr, uint32_t merged);
+  bool read_setting(const Settings& s, uint32_t addr, uint32_t* value) const;
+  bool write_setting(Settings& s, uint32_t addr, uint32_t merged) const;
+  Settings shadow_at(int64_t limit) const;
+  void fold_shadow(int64_t limit);
   void command(uint32_t bits);
   void set_err(int bit);
-  void bump(uint32_t& counter);
+  void bump(int word);
+  void raise_irq(uint32_t bits);
+
+  // TIMING
+  void use_cycle(int64_t cycle);
+  void use_untimed();
+  Stamp stamp_at(int64_t key);
+  Stamp event_stamp();
+  Channel channel_of(const Settings& s) const;
+  void apply_commit(const Stamp& at);
+  void apply_swap(const Stamp& at);
+  void take_channel_changes(int64_t limit);
+  void channel_strobe(const int* adc, const int* ovr);
+  void check_untimed_commit();
+  void forget_history();
+  bool request_seen(const Request& request, int64_t limit) const;
 
   // LAW MEMORY AND SEQUENCE TABLES
   bool decode_law(uint32_t addr, size_t* index) const;
@@ -139,8 +210,8 @@ class Model {
 
   // SEQUENCING
   void arm();
-  void apply_pending();
-  void try_boundary();
+  void apply_pending(bool at_fire);
+  void try_boundary(bool at_fire = false);
   void after_shot();
   void sweep_end();
   void advance_position();
@@ -149,33 +220,31 @@ class Model {
   void form_sample(int64_t n);
   void finish_shot();
   void abort_shot();
-  void keep_trace(const BeamShot& beam, int index);
+  std::vector<int32_t> chain_input(const BeamShot& beam, int norm_shift) const;
+  void keep_trace(const BeamShot& beam, int index, const std::vector<int32_t>& input);
 
   Config config_;
   int law_bits_ = 8;
   int norm_reset_ = 6;
+  int roll_ = 63;
+  int hil_coefs_ = 16;
 
   // register state
   Settings shadow_;
   Settings active_;
+  std::vector<ShadowWrite> shadow_log_;
+  int64_t shadow_folded_ = kKeyStart;
   uint32_t ctrl_ = 0;
-  uint32_t err_ = 0;
-  uint32_t irq_status_ = 0;
+  StatusFile status_;
   uint32_t irq_enable_ = 0;
-  std::array<uint32_t, 4> ovr_ch_{};
-  uint32_t cnt_overrun_ = 0;
-  uint32_t cnt_trunc_ = 0;
-  uint32_t cnt_lost_ = 0;
-  uint32_t cnt_gate_drop_ = 0;
-  uint32_t cnt_shots_ = 0;
-  uint32_t cnt_sweeps_ = 0;
-  uint32_t cnt_skipped_ = 0;
   uint32_t prf_period_ = 0;
   uint32_t wdog_ = 4096;
   uint32_t sweep_next_ = 0;
   Sweep active_sweep_;
   bool swap_pending_ = false;
   bool commit_pending_ = false;
+  Request swap_request_;
+  Request commit_request_;
 
   // memories, kept over reset
   std::vector<uint32_t> knots_;   // ((law * 8 + knot) * nch + channel) * 2 + half
@@ -193,7 +262,17 @@ class Model {
   std::vector<int> tx_start_;
   std::vector<int> tx_width_;
 
+  // timing of the call in progress
+  bool timed_ = false;
+  int64_t event_key_ = 0;
+  int64_t write_cycle_ = 0;
+  uint64_t order_ = 0;
+  int64_t last_strobe_cycle_ = kKeyStart;
+  bool strobes_timed_ = false;
+
   // channels
+  Channel channel_;
+  std::deque<ChannelChange> channel_changes_;
   uint64_t wall_ = 0;
   bool last_strobe_ovr_ = false;
   std::vector<dsp::DcFilter> dc_;

@@ -113,7 +113,7 @@ void DelayGen::advance() {
 int64_t delay16(int64_t delay_acc) { return asr(delay_acc + (int64_t{1} << 26), 27); }
 
 // APERTURE
-Aperture decode_aperture(uint32_t word4, uint32_t word5, uint32_t word6) {
+Aperture decode_aperture(uint32_t word4, uint32_t word5, uint32_t word6, uint32_t word7) {
   Aperture aperture;
   aperture.center = word4 & 0xFFF;
   aperture.half_start = (word4 >> 16) & 0xFFF;
@@ -121,12 +121,15 @@ Aperture decode_aperture(uint32_t word4, uint32_t word5, uint32_t word6) {
   aperture.enable = (word4 >> 31) & 1;
   aperture.growth = word5 & 0xFFFFF;
   aperture.half_max = word6 & 0xFFF;
+  aperture.growth_start = static_cast<int32_t>(sign_extend(word7, 17));
+  aperture.normalize = (word7 >> 31) & 1;
   return aperture;
 }
 
 uint32_t half_width(const Aperture& aperture, int n) {
+  const int64_t depth = std::max<int64_t>(int64_t{n} - aperture.growth_start, 0);
   const uint64_t grown =
-      uint64_t{aperture.half_start} + ((uint64_t(std::max(n, 0)) * aperture.growth) >> 16);
+      uint64_t{aperture.half_start} + ((uint64_t(depth) * aperture.growth) >> 16);
   return static_cast<uint32_t>(std::min<uint64_t>(aperture.half_max, grown));
 }
 
@@ -212,16 +215,73 @@ int32_t beam_normalize(int64_t sum, int norm_shift) {
       saturate(asr(sum + (int64_t{1} << (5 + norm_shift)), 6 + norm_shift), 22));
 }
 
+// APERTURE GAIN
+namespace {
+
+std::array<uint32_t, 129> build_recip() {
+  // T[j] = floor(2^32 / D + 1/2) = floor((2^33 + D) / 2D) with D = 2^16 + 512 j
+  std::array<uint32_t, 129> table{};
+  for (int j = 0; j <= 128; j++) {
+    const uint64_t den = (uint64_t{1} << 16) + 512 * uint64_t(j);
+    table[j] = static_cast<uint32_t>(((uint64_t{1} << 33) + den) / (2 * den));
+  }
+  return table;
+}
+
+}  // namespace
+
+const std::array<uint32_t, 129>& recip_table() {
+  static const std::array<uint32_t, 129> table = build_recip();
+  return table;
+}
+
+int recip_exponent(uint32_t wsum) {
+  int e = -1;
+  while (wsum >> (e + 1)) e++;
+  return e;
+}
+
+uint32_t recip(uint32_t wsum) {
+  if (wsum == 0) return 0;
+  const int e = recip_exponent(wsum);
+  const uint64_t m = uint64_t{wsum} << (16 - e);
+  const uint64_t offset = m - (uint64_t{1} << 16);
+  const uint64_t j = offset >> kRecipFracW;
+  const uint64_t t = offset & ((1u << kRecipFracW) - 1);
+  const auto& table = recip_table();
+  const uint64_t step = uint64_t{table[j]} - table[j + 1];
+  return static_cast<uint32_t>(table[j] - ((step * t + 256) >> kRecipFracW));
+}
+
+int32_t aperture_gain(int32_t beam, uint32_t wsum, int norm_shift) {
+  if (wsum == 0) return 0;
+  const int64_t product = int64_t{beam} * recip(wsum);
+  const int shift = 6 + recip_exponent(wsum) - norm_shift;
+  const int64_t scaled =
+      shift <= 0 ? product * (int64_t{1} << -shift) : asr(product + (int64_t{1} << (shift - 1)), shift);
+  return static_cast<int32_t>(saturate(scaled, 22));
+}
+
+int32_t post_norm(int32_t beam, uint32_t wsum, int norm_shift, bool norm) {
+  return norm ? aperture_gain(beam, wsum, norm_shift) : beam;
+}
+
 // ECHO PROCESSING
-ChainOut echo_chain(const std::vector<int32_t>& beam, int length, const EchoCoefs& coefs) {
-  if (static_cast<int>(beam.size()) != length + 2 * kRoll) {
+ChainOut echo_chain(const std::vector<int32_t>& x, int length, const EchoCoefs& coefs) {
+  const int taps = static_cast<int>(coefs.hilbert.size());
+  if (taps != 8 && taps != 16 && taps != 32) {
+    throw std::logic_error("echo_chain: Hilbert table is not 8, 16 or 32 coefficients");
+  }
+  const int hil_delay = 2 * taps - 1;
+  const int roll = kFirHalf + hil_delay;
+  if (static_cast<int>(x.size()) != length + 2 * roll) {
     throw std::logic_error("echo_chain: beam length does not match the record");
   }
-  auto b = [&](int n) -> int64_t { return beam[n + kRoll]; };
+  auto b = [&](int n) -> int64_t { return x[n + roll]; };
 
-  // FIR over k = 16 .. L + 46
-  const int first_k = 63 - kRoll;
-  const int last_k = length + kChainLead;
+  // FIR over k = 63 - R .. L + R - 1
+  const int first_k = 2 * kFirHalf - 1 - roll;
+  const int last_k = length + roll - 1;
   std::vector<int32_t> y(last_k - first_k + 1);
   for (int k = first_k; k <= last_k; k++) {
     int64_t acc = 0;
@@ -240,9 +300,9 @@ ChainOut echo_chain(const std::vector<int32_t>& beam, int length, const EchoCoef
   out.quadrature.resize(length);
   out.magnitude.resize(length);
   for (int n = 0; n < length; n++) {
-    const int centre = n + kChainLead - kHilDelay;
+    const int centre = n + roll - 1 - hil_delay;
     int64_t acc = 0;
-    for (int k = 0; k < kHilCoefs; k++) {
+    for (int k = 0; k < taps; k++) {
       const int m = 2 * k + 1;
       acc += int64_t{coefs.hilbert[k]} * (y_at(centre - m) - y_at(centre + m));
     }

@@ -24,7 +24,7 @@ bool is_local_max(const std::vector<uint32_t>& values, int64_t i) {
 }
 
 // PEAK POSITION FIT
-void fit_peak(const std::vector<uint32_t>& ungained, int64_t peak, GateOut& out) {
+void fit_peak(const std::vector<uint32_t>& ungained, int64_t peak, int64_t span, GateOut& out) {
   const int64_t length = static_cast<int64_t>(ungained.size());
   int64_t centre = -1;
   if (peak >= 1 && ungained[peak] < ungained[peak - 1]) {
@@ -47,12 +47,21 @@ void fit_peak(const std::vector<uint32_t>& ungained, int64_t peak, GateOut& out)
     out.fit_valid = false;
     return;
   }
-  const int64_t a = ungained[centre - 1];
+  if (centre - span < 0 || centre + span > length - 1 || ungained[centre - span] > ungained[centre] ||
+      ungained[centre + span] > ungained[centre]) {
+    out.position = static_cast<uint32_t>(16 * centre);
+    out.fit_valid = false;
+    return;
+  }
+  const int64_t a = ungained[centre - span];
   const int64_t b = ungained[centre];
-  const int64_t e = ungained[centre + 1];
-  const int64_t den = 2 * (2 * b - a - e);
-  const int64_t q = (32 * std::llabs(e - a) + den) / (2 * den);
+  const int64_t e = ungained[centre + span];
   const int64_t sign = (e > a) - (e < a);
+
+  // A flat top (a = b = e) makes den zero, and the sign is zero then too, so the
+  // position is the centre with the fit valid.
+  const int64_t den = 2 * (2 * b - a - e);
+  const int64_t q = sign == 0 ? 0 : (32 * span * std::llabs(e - a) + den) / (2 * den);
   out.position = static_cast<uint32_t>(16 * centre + sign * q);
   out.fit_valid = true;
 }
@@ -80,7 +89,7 @@ void find_crossing(const std::vector<uint32_t>& envelope, int64_t first, int64_t
 
 GateResult evaluate_gates(const std::vector<uint32_t>& envelope,
                           const std::vector<uint32_t>& ungained,
-                          const std::array<GateCfg, kGates>& cfg) {
+                          const std::array<GateCfg, kGates>& cfg, int fit_span_log2) {
   GateResult result;
   const int64_t length = static_cast<int64_t>(envelope.size());
 
@@ -108,7 +117,7 @@ GateResult evaluate_gates(const std::vector<uint32_t>& envelope,
     }
     out.peak_index = static_cast<uint32_t>(peak);
     out.amplitude = amp16(envelope[peak]);
-    fit_peak(ungained, peak, out);
+    fit_peak(ungained, peak, int64_t{1} << (fit_span_log2 & 3), out);
     find_crossing(envelope, first, last, cfg[g].threshold, out);
 
     // GATE A MAXIMA

@@ -7,7 +7,7 @@ void Model::set_trace_depth(int shots) {
   while (traces_.size() > trace_depth_ * config_.nbeam) traces_.pop_front();
 }
 
-void Model::keep_trace(const BeamShot& beam, int index) {
+void Model::keep_trace(const BeamShot& beam, int index, const std::vector<int32_t>& input) {
   BeamTrace trace;
   trace.shot = shot_.serial;
   trace.beam = index;
@@ -15,6 +15,9 @@ void Model::keep_trace(const BeamShot& beam, int index) {
   trace.norm_shift = static_cast<int>(shot_.settings.norm_shift);
   trace.fixed = beam.fixed;
   trace.exact = beam.exact;
+  trace.normalize = beam.aperture.normalize;
+  trace.wsum = beam.wsum;
+  trace.input = input;
   traces_.push_back(std::move(trace));
   while (traces_.size() > trace_depth_ * config_.nbeam) traces_.pop_front();
 }

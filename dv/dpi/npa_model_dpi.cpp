@@ -88,7 +88,43 @@ void npa_model_abort(void* m) {
   guarded("npa_model_abort", [&] { model->abort(); });
 }
 
-void npa_model_sync(void* m) { model_of(m, "npa_model_sync")->sync(); }
+void npa_model_sync(void* m) {
+  npa::Model* model = model_of(m, "npa_model_sync");
+  guarded("npa_model_sync", [&] { model->sync(); });
+}
+
+// TIMED PORT EVENTS
+int npa_model_axi_write_at(void* m, long long cycle, int addr, int data, int strb) {
+  npa::Model* model = model_of(m, "npa_model_axi_write_at");
+  return guarded("npa_model_axi_write_at", [&] {
+    return model->axi_write_at(cycle, static_cast<uint32_t>(addr), static_cast<uint32_t>(data),
+                               static_cast<uint32_t>(strb));
+  });
+}
+
+int npa_model_axi_read_at(void* m, long long cycle, int addr, int* data) {
+  npa::Model* model = model_of(m, "npa_model_axi_read_at");
+  uint32_t value = 0;
+  const int resp = guarded("npa_model_axi_read_at",
+                           [&] { return model->axi_read_at(cycle, static_cast<uint32_t>(addr), &value); });
+  *data = static_cast<int>(value);
+  return resp;
+}
+
+void npa_model_strobe_at(void* m, long long cycle, const int* adc, const int* ovr) {
+  npa::Model* model = model_of(m, "npa_model_strobe_at");
+  guarded("npa_model_strobe_at", [&] { model->strobe_at(cycle, adc, ovr); });
+}
+
+void npa_model_commit_at(void* m, long long cycle) {
+  npa::Model* model = model_of(m, "npa_model_commit_at");
+  guarded("npa_model_commit_at", [&] { model->commit_at(cycle); });
+}
+
+void npa_model_swap_at(void* m, long long cycle) {
+  npa::Model* model = model_of(m, "npa_model_swap_at");
+  guarded("npa_model_swap_at", [&] { model->swap_at(cycle); });
+}
 
 int npa_model_rec_avail(void* m, int beam) { return model_of(m, "npa_model_rec_avail")->rec_avail(beam); }
 
@@ -114,6 +150,18 @@ int npa_model_fire_times(void* m, int ch, int* start, int* width) {
   *start = 0;
   *width = 0;
   return model_of(m, "npa_model_fire_times")->fire_times(ch, start, width) ? 1 : 0;
+}
+
+// APERTURE GAIN
+// The sample is the low 22 bits, taken as two's complement, and W the low 17 bits.
+int npa_model_post_norm(int sample, int wsum, int norm_shift, int norm) {
+  const int32_t beam = static_cast<int32_t>(npa::dsp::sign_extend(static_cast<uint32_t>(sample), 22));
+  const uint32_t weight_sum = static_cast<uint32_t>(wsum) & ((1u << npa::dsp::kWsumW) - 1);
+  return npa::dsp::post_norm(beam, weight_sum, norm_shift & 7, norm & 1);
+}
+
+int npa_model_recip(int wsum) {
+  return static_cast<int>(npa::dsp::recip(static_cast<uint32_t>(wsum) & ((1u << npa::dsp::kWsumW) - 1)));
 }
 
 }  // extern "C"

@@ -33,6 +33,36 @@ package npa_model_dpi_pkg;
   import "DPI-C" function void npa_model_abort(input chandle m);
   import "DPI-C" function void npa_model_sync(input chandle m);
 
+  // TIMED PORT EVENTS
+  // Cycles are counted on the monitor's clock: the cycle that ends at the sampling edge.
+  import "DPI-C" function int npa_model_axi_write_at(
+    input chandle m,
+    input longint cycle,
+    input int addr,
+    input int data,
+    input int strb
+  );
+  import "DPI-C" function int npa_model_axi_read_at(
+    input chandle m,
+    input longint cycle,
+    input int addr,
+    output int data
+  );
+  import "DPI-C" function void npa_model_strobe_at(
+    input chandle m,
+    input longint cycle,
+    input int adc[128],
+    input int ovr[128]
+  );
+  import "DPI-C" function void npa_model_commit_at(
+    input chandle m,
+    input longint cycle
+  );
+  import "DPI-C" function void npa_model_swap_at(
+    input chandle m,
+    input longint cycle
+  );
+
   // EXPECTED STREAMS
   import "DPI-C" function int npa_model_rec_avail(
     input chandle m,
@@ -62,5 +92,14 @@ package npa_model_dpi_pkg;
     output int start,
     output int width
   );
+
+  // APERTURE GAIN
+  import "DPI-C" function int npa_model_post_norm(
+    input int sample,
+    input int wsum,
+    input int norm_shift,
+    input int norm
+  );
+  import "DPI-C" function int npa_model_recip(input int wsum);
 
 endpackage

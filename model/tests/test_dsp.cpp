@@ -1,14 +1,34 @@
 #include <cmath>
 #include <cstdint>
+#include <algorithm>
 #include <random>
+#include <stdexcept>
 #include <vector>
 
 #include "check.h"
 #include "npa_dsp.h"
+#include "npa_hilbert_table.h"
 
 using namespace npa;
 
 namespace {
+
+// The longest roll, at CLK_PER_SAMPLE 2.
+constexpr int kRollMax = 95;
+
+// BUILD-DEPENDENT NUMBERS
+void test_build_numbers() {
+  const int coefs[9] = {0, 0, 32, 32, 16, 16, 16, 16, 8};
+  const int rolls[9] = {0, 0, 95, 95, 63, 63, 63, 63, 47};
+  for (int cps = 2; cps <= 8; cps++) {
+    CHECK_EQ(hil_coefs(cps), coefs[cps]);
+    CHECK_EQ(hil_delay(cps), 2 * coefs[cps] - 1);
+    CHECK_EQ(roll(cps), rolls[cps]);
+    CHECK_EQ(start_min(cps), rolls[cps]);
+  }
+  static_assert(roll(4) == 63, "roll must be usable in constant expressions");
+  CHECK_EQ(roll(2), kRollMax);
+}
 
 // CHANNEL PROCESSING
 void test_adc() {
@@ -187,7 +207,7 @@ void check_generator(const std::array<uint16_t, kKnots>& positions, const std::v
   dsp::DelayGen generator;
   generator.start(1, positions, words);
   int mismatches = 0;
-  for (int n = -kRoll; n <= last_n; n++) {
+  for (int n = -kRollMax; n <= last_n; n++) {
     generator.load(n);
     if (static_cast<__int128>(generator.delay_acc(0)) != exact_delay(positions, knots, n)) mismatches++;
     generator.advance();
@@ -211,7 +231,7 @@ void test_delay_generator() {
       at += 1 + static_cast<int>(random() % 2400);
       knots[k] = dsp::Knot{static_cast<uint32_t>(delay(random)), slope(random), inc(random)};
     }
-    check_generator(positions, knots, kRecLenMax + kRoll - 1);
+    check_generator(positions, knots, kRecLenMax + kRollMax - 1);
   }
 
   // one segment of 16,430 samples with extreme slope and increment
@@ -220,7 +240,7 @@ void test_delay_generator() {
   single[0] = 0;
   std::vector<dsp::Knot> extreme(kKnots, dsp::Knot{0, 0, 0});
   extreme[0] = dsp::Knot{0x3FFFF, (1 << 20) - 1, -(1 << 24)};
-  check_generator(single, extreme, kRecLenMax + kRoll - 1);
+  check_generator(single, extreme, kRecLenMax + kRollMax - 1);
 
   // slope changes sign at m = 64
   std::vector<dsp::Knot> turning(kKnots, dsp::Knot{0, 0, 0});
@@ -246,7 +266,7 @@ void test_delay_generator() {
   words.clear();
   for (const dsp::Knot& knot : knots) words.push_back(dsp::encode_knot(knot));
   generator.start(1, stuck, words);
-  for (int n = -kRoll; n <= 100; n++) {
+  for (int n = -kRollMax; n <= 100; n++) {
     generator.load(n);
     if (n < 5) CHECK_EQ(generator.delay_acc(0), int64_t{64} << 25);
     if (n == 5) CHECK_EQ(generator.delay_acc(0), int64_t{64} << 25);
@@ -262,7 +282,7 @@ void test_delay_generator() {
   words.clear();
   for (const dsp::Knot& knot : knots) words.push_back(dsp::encode_knot(knot));
   generator.start(1, never, words);
-  for (int n = -kRoll; n < 500; n++) {
+  for (int n = -kRollMax; n < 500; n++) {
     generator.load(n);
     generator.advance();
   }
@@ -325,15 +345,229 @@ void test_aperture() {
   CHECK_EQ(decoded.enable, true);
   CHECK_EQ(decoded.growth, 0x12345u);
   CHECK_EQ(decoded.half_max, 0x789u);
+  CHECK_EQ(decoded.growth_start, 0);
+  CHECK_EQ(decoded.normalize, false);
+
+  // header word 0x221C: 16:0 signed growth start, 31 NORM, other bits ignored
+  dsp::Aperture word7 = dsp::decode_aperture(0, 0, 0, 0x8001FFFFu);
+  CHECK_EQ(word7.growth_start, -1);
+  CHECK_EQ(word7.normalize, true);
+  word7 = dsp::decode_aperture(0, 0, 0, 0x7FFE0123u);
+  CHECK_EQ(word7.growth_start, 0x123);
+  CHECK_EQ(word7.normalize, false);
+  word7 = dsp::decode_aperture(0, 0, 0, 0x00010000u);
+  CHECK_EQ(word7.growth_start, -65536);
+  word7 = dsp::decode_aperture(0, 0, 0, 0x0000FFFFu);
+  CHECK_EQ(word7.growth_start, 65535);
+}
+
+// h(n) = min(h_max, h0 + ((max(n - n_g, 0) * gr) >> 16)), worked by hand
+void test_growth_start() {
+  dsp::Aperture aperture;
+  aperture.enable = true;
+  aperture.half_start = 8;
+  aperture.growth = 0x18000;  // 1.5 per sample
+  aperture.half_max = 200;
+
+  // growth start before the record, as for a contact probe (n_g = -S)
+  aperture.growth_start = -63;
+  CHECK_EQ(dsp::half_width(aperture, -63), 8u);
+  CHECK_EQ(dsp::half_width(aperture, -64), 8u);
+  CHECK_EQ(dsp::half_width(aperture, -62), 9u);
+  CHECK_EQ(dsp::half_width(aperture, 0), 8u + 94u);
+  CHECK_EQ(dsp::half_width(aperture, 70), 200u);
+
+  // growth start inside the record, behind a wedge
+  aperture.growth_start = 40;
+  CHECK_EQ(dsp::half_width(aperture, -95), 8u);
+  CHECK_EQ(dsp::half_width(aperture, 0), 8u);
+  CHECK_EQ(dsp::half_width(aperture, 40), 8u);
+  CHECK_EQ(dsp::half_width(aperture, 41), 9u);
+  CHECK_EQ(dsp::half_width(aperture, 43), 12u);
+  CHECK_EQ(dsp::half_width(aperture, 100), 98u);
+  CHECK_EQ(dsp::half_width(aperture, 1000), 200u);
+
+  // growth start after the record: the aperture never grows
+  aperture.growth_start = 30000;
+  CHECK_EQ(dsp::half_width(aperture, 16383 + 95), 8u);
+
+  // the most negative growth start and the largest growth reach h_max
+  aperture.growth_start = -65536;
+  aperture.growth = 0xFFFFF;
+  aperture.half_max = 0xFFF;
+  CHECK_EQ(dsp::half_width(aperture, -95), 0xFFFu);
+  aperture.growth = 1;
+  // (65536 - 95) >> 16 = 0 and 65536 >> 16 = 1
+  CHECK_EQ(dsp::half_width(aperture, -95), 8u);
+  CHECK_EQ(dsp::half_width(aperture, 0), 9u);
+
+  // n_g = 0 gives the behaviour of the first build
+  aperture.growth_start = 0;
+  aperture.growth = 0x8000;
+  aperture.half_max = 40;
+  aperture.half_start = 0;
+  CHECK_EQ(dsp::half_width(aperture, -5), 0u);
+  CHECK_EQ(dsp::half_width(aperture, 10), 5u);
+
+  // the weight follows the grown half-width, with the taper edge at e - h
+  aperture.growth_start = 10;
+  aperture.center = 0;
+  aperture.half_start = 16;
+  aperture.half_max = 64;
+  aperture.taper_log2 = 0;
+  CHECK_EQ(dsp::weight(aperture, 1000, 2, 10), 0u);
+  // n = 42: h = 16 + 16 = 32, channel 2 at e = 32 is inside
+  CHECK_EQ(dsp::weight(aperture, 1000, 2, 42), 1000u);
+  // n = 26: h = 24, e - h = 8, tau = 1024 - 512 = 512
+  CHECK_EQ(dsp::weight(aperture, 1000, 2, 26), 500u);
+}
+
+// APERTURE GAIN
+// T[j] = floor(2^32 / (2^16 + 512 j) + 1/2), checked in exact integers
+void test_recip_table() {
+  const auto& table = dsp::recip_table();
+  CHECK_EQ(table[0], 65536u);
+  CHECK_EQ(table[128], 32768u);
+  CHECK_EQ(table[1], 65028u);
+  CHECK_EQ(table[64], 43691u);
+  int bad = 0;
+  for (int j = 0; j <= 128; j++) {
+    const unsigned __int128 den = (uint64_t{1} << 16) + 512u * j;
+    const unsigned __int128 t = table[j];
+    // t - 1/2 <= 2^32 / den < t + 1/2
+    const unsigned __int128 num = static_cast<unsigned __int128>(1) << 33;
+    if (!((2 * t - 1) * den <= num && num < (2 * t + 1) * den)) bad++;
+  }
+  CHECK_EQ(bad, 0);
+}
+
+// |m r - 2^32| <= 2^18 for every W, which is |W r(W) - 1| <= 2^-14
+void test_recip_bound() {
+  int bad = 0;
+  int64_t worst = 0;
+  uint32_t previous_m = 0;
+  uint32_t previous_r = 0;
+  int rising = 0;
+  for (uint32_t w = 1; w < (1u << dsp::kWsumW); w++) {
+    int e = 0;
+    while ((w >> (e + 1)) != 0) e++;
+    if (dsp::recip_exponent(w) != e) bad++;
+    const uint64_t m = uint64_t{w} << (16 - e);
+    const int64_t error = static_cast<int64_t>(m * dsp::recip(w)) - (int64_t{1} << 32);
+    worst = std::max<int64_t>(worst, error < 0 ? -error : error);
+    if (error > (1 << 18) || error < -(1 << 18)) bad++;
+    if (w >= (1u << 16)) {
+      if (previous_m != 0 && m > previous_m && dsp::recip(w) > previous_r) rising++;
+      previous_m = static_cast<uint32_t>(m);
+      previous_r = dsp::recip(w);
+    }
+  }
+  CHECK_EQ(bad, 0);
+  CHECK_EQ(rising, 0);
+  // The spec gives 3.2e-5 at worst, so about 2^32 * 3.2e-5 = 137,400.
+  CHECK(worst > 130000 && worst < 140000);
+  CHECK_EQ(dsp::recip(0), 0u);
+  CHECK_EQ(dsp::recip(1), 65536u);
+  CHECK_EQ(dsp::recip(1u << 16), 65536u);
+  // W = 2^17 - 1: j = 127, t = 511, r = 32897 - floor((129 * 511 + 256) / 512) = 32768
+  CHECK_EQ(dsp::recip((1u << 17) - 1), 32768u);
+}
+
+void test_aperture_gain() {
+  // W = 0 gives a zero sample, and a clear NORM bit passes b
+  CHECK_EQ(dsp::aperture_gain(123456, 0, 6), 0);
+  CHECK_EQ(dsp::post_norm(123456, 0, 6, true), 0);
+  CHECK_EQ(dsp::post_norm(123456, 0, 6, false), 123456);
+  CHECK_EQ(dsp::post_norm(-5, 77, 3, false), -5);
+
+  // W a power of two: r = 2^16 and x = b 2^(10 + N - e) exactly
+  CHECK_EQ(dsp::aperture_gain(1000, 1024, 6), 64000);
+  CHECK_EQ(dsp::aperture_gain(-1000, 1024, 6), -64000);
+  CHECK_EQ(dsp::aperture_gain(1000, 1u << 16, 6), 1000);
+  CHECK_EQ(dsp::aperture_gain(1000, 1u << 16, 0), 16);
+  CHECK_EQ(dsp::aperture_gain(1000, 1u << 16, 7), 2000);
+  // s = 6 + 16 - 0 = 22, so x = b / 64 rounded half up
+  CHECK_EQ(dsp::aperture_gain(32, 1u << 16, 0), 1);
+  CHECK_EQ(dsp::aperture_gain(31, 1u << 16, 0), 0);
+  CHECK_EQ(dsp::aperture_gain(-32, 1u << 16, 0), 0);
+  CHECK_EQ(dsp::aperture_gain(-33, 1u << 16, 0), -1);
+
+  // W = 1 and N = 7 shifts left (s = -1), and saturates to 22 bits
+  CHECK_EQ(dsp::aperture_gain(1, 1, 7), 131072);
+  CHECK_EQ(dsp::aperture_gain(15, 1, 7), 1966080);
+  CHECK_EQ(dsp::aperture_gain(16, 1, 7), (1 << 21) - 1);
+  CHECK_EQ(dsp::aperture_gain(-16, 1, 7), -(1 << 21));
+  CHECK_EQ(dsp::aperture_gain(-(1 << 21), 1, 6), -(1 << 21));
+
+  // one element of full apodization, NORM_SHIFT 6: x = b 2^16 / 1023
+  // m = 1023 << 7 = 130944, j = 127, t = 384, T[127] = 32897, T[128] = 32768,
+  // r = 32897 - floor((129 * 384 + 256) / 512) = 32897 - 97 = 32800
+  CHECK_EQ(dsp::recip(1023), 32800u);
+  // P = 4000 * 32800 = 131,200,000, s = 6 + 9 - 6 = 9, x = (P + 256) >> 9 = 256,250
+  CHECK_EQ(dsp::aperture_gain(4000, 1023, 6), 256250);
+
+  // 16 elements of 1,000 with weight 1,023 and NORM_SHIFT 6: b is about 250 LSB and
+  // x about 1,000 LSB
+  const int64_t sum = int64_t{16} * 4000 * 1023;
+  const int32_t beam = dsp::beam_normalize(sum, 6);
+  CHECK_EQ(beam, 15984);
+  const int32_t gained = dsp::aperture_gain(beam, 16 * 1023, 6);
+  CHECK(gained >= 63990 && gained <= 64000);
+
+  // against b 2^(10 + N) / W over random samples and sums, inside the 22-bit range
+  std::mt19937 random(17);
+  std::uniform_int_distribution<uint32_t> wsum(1, (1u << 17) - 1);
+  std::uniform_int_distribution<int32_t> sample(-(1 << 21), (1 << 21) - 1);
+  int bad = 0;
+  int checked = 0;
+  for (int trial = 0; trial < 200000; trial++) {
+    const uint32_t w = wsum(random);
+    const int shift = trial % 8;
+    const int32_t b = sample(random) >> (trial % 22);
+    const double exact = double(b) * double(int64_t{1} << (10 + shift)) / double(w);
+    const int32_t x = dsp::aperture_gain(b, w, shift);
+    if (exact > (1 << 21) - 1) {
+      if (x != (1 << 21) - 1) bad++;
+    } else if (exact < -(1 << 21)) {
+      if (x != -(1 << 21)) bad++;
+    } else {
+      checked++;
+      if (std::fabs(x - exact) > 0.5 + std::fabs(exact) * 3.3e-5 + 1e-9) bad++;
+    }
+  }
+  CHECK_EQ(bad, 0);
+  CHECK(checked > 100000);
 }
 
 // ECHO PROCESSING
-dsp::EchoCoefs reset_coefs() {
+// Reset Hilbert tables as the specification lists them.
+std::vector<int16_t> spec_hilbert(int count) {
+  switch (count) {
+    case 8:
+      return {20688, 6450, 3377, 1952, 1128, 618, 305, 138};
+    case 16:
+      return {20805, 6788, 3902, 2612, 1861, 1362, 1006, 741, 540, 386, 269, 182, 118, 72, 40, 25};
+    default:
+      return {20847, 6912, 4104, 2885, 2197, 1750, 1434, 1196, 1011, 861, 737,
+              633,   544,  468,  402,  345,  294,  251,  212,  179,  150, 124,
+              102,   83,   67,   54,   42,   32,   24,   18,   13,   15};
+  }
+}
+
+dsp::EchoCoefs reset_coefs(int count) {
   dsp::EchoCoefs coefs;
   coefs.fir_a[31] = 16384;
   coefs.fir_b[31] = 16384;
-  coefs.hilbert = {20676, 6415, 3319, 1877, 1044, 539, 253, 124};
+  coefs.hilbert = spec_hilbert(count);
   return coefs;
+}
+
+void test_hilbert_defaults() {
+  for (int count : {8, 16, 32}) {
+    CHECK(hilbert_default(count) == spec_hilbert(count));
+    CHECK_EQ(hilbert_default(count).size(), size_t(count));
+  }
+  CHECK(hilbert_default(12).empty());
 }
 
 void test_isqrt() {
@@ -358,12 +592,14 @@ void test_isqrt() {
   CHECK_EQ(bad, 0);
 }
 
-void test_fir() {
+void test_fir(int count) {
   const int length = 64;
-  std::vector<int32_t> beam(length + 2 * kRoll, 0);
-  beam[10 + kRoll] = 32768;
+  const int roll = 31 + 2 * count;
+  std::vector<int32_t> beam(length + 2 * roll, 0);
+  beam[10 + roll] = 32768;
 
   dsp::EchoCoefs coefs;
+  coefs.hilbert.assign(count, 0);
   std::mt19937 random(9);
   std::uniform_int_distribution<int> coef(-16384, 16383);
   int h[64];
@@ -384,49 +620,73 @@ void test_fir() {
   CHECK_EQ(bad, 0);
 
   // reset filters pass b through
-  std::vector<int32_t> noise(length + 2 * kRoll);
+  std::vector<int32_t> noise(length + 2 * roll);
   std::uniform_int_distribution<int32_t> value(-(1 << 20), (1 << 20));
   for (auto& sample : noise) sample = value(random);
-  const dsp::ChainOut through = dsp::echo_chain(noise, length, reset_coefs());
+  const dsp::ChainOut through = dsp::echo_chain(noise, length, reset_coefs(count));
   bad = 0;
   for (int n = 0; n < length; n++) {
-    if (through.in_phase[n] != noise[n + kRoll]) bad++;
+    if (through.in_phase[n] != noise[n + roll]) bad++;
   }
   CHECK_EQ(bad, 0);
 
+  // a beam of the wrong length is refused
+  bool refused = false;
+  try {
+    dsp::echo_chain(std::vector<int32_t>(length + 2 * roll - 2, 0), length, reset_coefs(count));
+  } catch (const std::logic_error&) {
+    refused = true;
+  }
+  CHECK(refused);
+
   // saturation at 22 bits
-  std::vector<int32_t> full(length + 2 * kRoll, (1 << 21) - 1);
+  std::vector<int32_t> full(length + 2 * roll, (1 << 21) - 1);
   dsp::EchoCoefs loud;
+  loud.hilbert.assign(count, 0);
   loud.fir_a.fill(32767);
   CHECK_EQ(dsp::echo_chain(full, length, loud).in_phase[5], (1 << 21) - 1);
   loud.fir_a.fill(-32768);
   CHECK_EQ(dsp::echo_chain(full, length, loud).in_phase[5], -(1 << 21));
 }
 
-void test_hilbert() {
-  const int length = 64;
-  std::vector<int32_t> beam(length + 2 * kRoll, 0);
-  beam[20 + kRoll] = 32768;
-  const dsp::ChainOut out = dsp::echo_chain(beam, length, reset_coefs());
-  const int q[8] = {20676, 6415, 3319, 1877, 1044, 539, 253, 124};
-  CHECK_EQ(out.in_phase[20], 32768);
-  CHECK_EQ(out.quadrature[20], 0);
-  CHECK_EQ(out.magnitude[20], 32768u);
-  for (int k = 0; k < 8; k++) {
+// An impulse at record sample c shows the taps as Q[c + m] = q_m and Q[c - m] = -q_m.
+void test_hilbert(int count) {
+  const int length = 160;
+  const int roll = 31 + 2 * count;
+  const int centre = 70;
+  std::vector<int32_t> beam(length + 2 * roll, 0);
+  beam[centre + roll] = 32768;
+  const dsp::ChainOut out = dsp::echo_chain(beam, length, reset_coefs(count));
+  const std::vector<int16_t> q = spec_hilbert(count);
+  CHECK_EQ(out.in_phase[centre], 32768);
+  CHECK_EQ(out.quadrature[centre], 0);
+  CHECK_EQ(out.magnitude[centre], 32768u);
+  int bad = 0;
+  for (int k = 0; k < count; k++) {
     const int m = 2 * k + 1;
-    CHECK_EQ(out.quadrature[20 + m], q[k]);
-    CHECK_EQ(out.quadrature[20 - m], -q[k]);
-    CHECK_EQ(out.magnitude[20 + m], static_cast<uint32_t>(q[k]));
+    if (centre - m < 0) break;
+    if (out.quadrature[centre + m] != q[k]) bad++;
+    if (out.quadrature[centre - m] != -q[k]) bad++;
+    if (out.magnitude[centre + m] != static_cast<uint32_t>(q[k])) bad++;
+    if (out.quadrature[centre + m + 1] != 0) bad++;
   }
-  CHECK_EQ(out.quadrature[22], 0);
-  CHECK_EQ(out.quadrature[4], 0);
-  CHECK_EQ(out.quadrature[36], 0);
+  CHECK_EQ(bad, 0);
+  if (centre + 2 * count + 1 < length) CHECK_EQ(out.quadrature[centre + 2 * count + 1], 0);
+
+  // an impulse in the roll before the record reaches the first samples through the taps
+  std::vector<int32_t> before(length + 2 * roll, 0);
+  before[roll - 1] = 32768;
+  const dsp::ChainOut early = dsp::echo_chain(before, length, reset_coefs(count));
+  CHECK_EQ(early.quadrature[0], q[0]);
+  CHECK_EQ(early.quadrature[2 * count - 2], q[count - 1]);
+  CHECK_EQ(early.in_phase[0], 0);
 
   // rounding of Q: q_1 = 1 on an impulse of 16384 gives (16384 + 16384) >> 15 = 1
-  dsp::EchoCoefs small = reset_coefs();
-  small.hilbert = {1, 0, 0, 0, 0, 0, 0, 0};
-  std::vector<int32_t> half(length + 2 * kRoll, 0);
-  half[30 + kRoll] = 16384;
+  dsp::EchoCoefs small = reset_coefs(count);
+  small.hilbert.assign(count, 0);
+  small.hilbert[0] = 1;
+  std::vector<int32_t> half(length + 2 * roll, 0);
+  half[30 + roll] = 16384;
   const dsp::ChainOut rounded = dsp::echo_chain(half, length, small);
   CHECK_EQ(rounded.quadrature[31], 1);
   CHECK_EQ(rounded.quadrature[29], 0);
@@ -514,6 +774,7 @@ void test_decimate() {
 }  // namespace
 
 int main() {
+  test_build_numbers();
   test_adc();
   test_dc_filter();
   test_gain_trim();
@@ -524,9 +785,16 @@ int main() {
   test_delay16();
   test_delay_generator();
   test_aperture();
+  test_growth_start();
+  test_recip_table();
+  test_recip_bound();
+  test_aperture_gain();
   test_isqrt();
-  test_fir();
-  test_hilbert();
+  test_hilbert_defaults();
+  for (int count : {8, 16, 32}) {
+    test_fir(count);
+    test_hilbert(count);
+  }
   test_tcg();
   test_output();
   test_decimate();

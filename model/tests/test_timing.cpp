@@ -1,0 +1,445 @@
+#include <cstdio>
+#include <functional>
+#include <stdexcept>
+#include <vector>
+
+#include "check.h"
+#include "npa_model.h"
+#include "npa_regs.h"
+
+using namespace npa;
+
+namespace {
+
+constexpr int kCps = 4;
+constexpr int kAdcW = 12;
+
+Config small_config(int nbeam = 1) {
+  Config config;
+  config.nch = 16;
+  config.cps = kCps;
+  config.nbeam = nbeam;
+  config.adc_w = kAdcW;
+  config.dly_depth = 256;
+  config.nlaw = 32;
+  return config;
+}
+
+int64_t floor_shift(int64_t value, int shift) {
+  const int64_t scale = int64_t{1} << shift;
+  return value >= 0 ? value / scale : -((-value + scale - 1) / scale);
+}
+
+// CHANNEL REFERENCE
+// DC removal and gain trim written out from the channel processing rules.
+struct RefChannel {
+  int64_t estimate = 0;
+
+  int16_t step(int x, int dc_shift, uint16_t gain) {
+    const int64_t x16 = int64_t{x} * (int64_t{1} << (16 - kAdcW));
+    int64_t y = x16;
+    if (dc_shift != 0) {
+      y = x16 - floor_shift(estimate, 16);
+      estimate += floor_shift(x16 * 65536 - estimate, dc_shift);
+    }
+    int64_t z = floor_shift(y * gain + 8192, 14);
+    if (z > 32767) z = 32767;
+    if (z < -32768) z = -32768;
+    return static_cast<int16_t>(z);
+  }
+};
+
+int adc_of(int channel, uint64_t wall) {
+  return 300 + 97 * channel - 211 * static_cast<int>(wall % 5) - (channel == 7 ? 2047 : 0);
+}
+
+// TIMED BENCH
+// Strobes every kCps cycles from cycle 1000, with the cycle of each strobe given to the model.
+struct Bench {
+  Model model;
+  std::vector<int> adc = std::vector<int>(kMaxChannels, 0);
+  std::vector<int> ovr = std::vector<int>(kMaxChannels, 0);
+  int64_t next_cycle = 1000;
+
+  explicit Bench(const Config& config = small_config()) : model(config) {}
+
+  int64_t strobe_cycle(uint64_t wall) const { return 1000 + int64_t(wall) * kCps; }
+
+  void strobe() {
+    for (int i = 0; i < model.config().nch; i++) adc[i] = adc_of(i, model.wall());
+    model.strobe_at(next_cycle, adc.data(), ovr.data());
+    next_cycle += kCps;
+  }
+
+  void strobes(int count) {
+    for (int k = 0; k < count; k++) strobe();
+  }
+
+  void write_at(int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb = 0xF) {
+    CHECK_EQ(model.axi_write_at(cycle, addr, data, strb), kRespOkay);
+  }
+
+  uint32_t read_at(int64_t cycle, uint32_t addr) {
+    uint32_t data = 0;
+    CHECK_EQ(model.axi_read_at(cycle, addr, &data), kRespOkay);
+    return data;
+  }
+
+  void write(uint32_t addr, uint32_t data) { CHECK_EQ(model.axi_write(addr, data, 0xF), kRespOkay); }
+};
+
+bool throws(const std::function<void()>& body) {
+  try {
+    body();
+  } catch (const std::logic_error&) {
+    return true;
+  }
+  return false;
+}
+
+// Stored samples of every strobe against the reference, with new settings from strobe first_new.
+void check_channels(const Bench& bench, uint64_t first_new, int old_shift, uint16_t old_gain3,
+                    int new_shift, uint16_t new_gain3, const char* what) {
+  int mismatches = 0;
+  for (int i = 0; i < bench.model.config().nch; i++) {
+    RefChannel ref;
+    for (uint64_t wall = 0; wall < bench.model.wall(); wall++) {
+      const bool fresh = wall >= first_new;
+      const uint16_t gain = i == 3 ? (fresh ? new_gain3 : old_gain3) : 0x4000;
+      const int16_t expected = ref.step(adc_of(i, wall), fresh ? new_shift : old_shift, gain);
+      if (bench.model.stored_sample(i, wall) != expected) mismatches++;
+    }
+  }
+  if (mismatches) std::printf("%s: %d stored samples differ from the reference\n", what, mismatches);
+  CHECK_EQ(mismatches, 0);
+}
+
+// COMMIT WHILE STROBES RUN
+// The commit is requested at h and applies in c. The strobe in cycle c is the last with the old
+// DC_SHIFT and gain trim, and the strobe in c + 1 or later the first with the new ones.
+void commit_case(int64_t c_after_strobe) {
+  Bench bench;
+  bench.strobes(20);
+  const int64_t h_gain = bench.strobe_cycle(20) - 3;
+  bench.write_at(h_gain, NPA_GAIN_TRIM(3), 0x6000);
+  bench.strobes(1);
+  bench.write_at(h_gain + 5, NPA_DC_SHIFT, 3);
+  bench.strobes(2);
+  const int64_t h = bench.strobe_cycle(23) - 2;
+  bench.write_at(h, NPA_CMD, NPA_CMD_COMMIT);
+
+  // shadow read back from h + 2, active values unchanged
+  CHECK_EQ(bench.read_at(h_gain + 1, NPA_GAIN_TRIM(3)), 0x6000u);
+  CHECK_EQ(bench.read_at(h_gain, NPA_GAIN_TRIM(3)), 0x4000u);
+
+  bench.strobes(3);
+  const uint64_t boundary_wall = 26;
+  const int64_t c = bench.strobe_cycle(boundary_wall) + c_after_strobe;
+  bench.model.commit_at(c);
+  bench.strobes(30);
+
+  const uint64_t first_new = c_after_strobe < 0 ? boundary_wall : boundary_wall + 1;
+  check_channels(bench, first_new, 0, 0x4000, 3, 0x6000,
+                 c_after_strobe < 0 ? "commit in the cycle before a strobe" : "commit in a strobe's cycle");
+
+  // pending from h + 2, applied in c, reads from c + 1
+  CHECK_EQ(bench.read_at(h, NPA_STATUS) & NPA_STATUS_COMMIT_PENDING, 0u);
+  CHECK_EQ(bench.read_at(h + 1, NPA_STATUS) & NPA_STATUS_COMMIT_PENDING, NPA_STATUS_COMMIT_PENDING);
+  CHECK_EQ(bench.read_at(c - 1, NPA_STATUS) & NPA_STATUS_COMMIT_PENDING, NPA_STATUS_COMMIT_PENDING);
+  CHECK_EQ(bench.read_at(c, NPA_STATUS) & NPA_STATUS_COMMIT_PENDING, 0u);
+  CHECK_EQ(bench.read_at(c - 1, NPA_IRQ_STATUS) & NPA_IRQ_COMMIT, 0u);
+  CHECK_EQ(bench.read_at(c, NPA_IRQ_STATUS) & NPA_IRQ_COMMIT, NPA_IRQ_COMMIT);
+}
+
+void test_commit_around_strobe() {
+  commit_case(-1);
+  commit_case(0);
+}
+
+// A commit at h + 2 on an idle block acts from the cycle BVALID rises.
+void test_commit_at_earliest() {
+  Bench bench;
+  bench.strobes(10);
+  const int64_t h = bench.strobe_cycle(10) - 3;
+  bench.write_at(h - 8, NPA_DC_SHIFT, 2);
+  bench.write_at(h, NPA_CMD, NPA_CMD_COMMIT);
+  bench.model.commit_at(h + 2);
+  bench.strobes(20);
+  check_channels(bench, 10, 0, 0x4000, 2, 0x4000, "commit at h + 2");
+  CHECK(throws([&] { bench.model.commit_at(h + 100); }));
+}
+
+// A shadow write lands in a pending commit only if it acts by cycle c.
+void test_shadow_write_during_commit() {
+  Bench bench;
+  bench.strobes(10);
+  const int64_t h = bench.strobe_cycle(10);
+  bench.write_at(h, NPA_CMD, NPA_CMD_COMMIT);
+  bench.strobes(10);
+  const int64_t c = bench.strobe_cycle(20) - 1;
+  bench.write_at(c - 2, NPA_DC_SHIFT, 4);
+  bench.write_at(c - 1, NPA_GAIN_TRIM(3), 0x2000);
+  bench.model.commit_at(c);
+  bench.strobes(10);
+  check_channels(bench, 20, 0, 0x4000, 4, 0x4000, "shadow writes at c - 2 and c - 1");
+  CHECK_EQ(bench.read_at(c, NPA_GAIN_TRIM(3)), 0x2000u);
+
+  // the trim of c - 1 waits for the next commit
+  const int64_t h2 = bench.strobe_cycle(30) - 3;
+  bench.write_at(h2, NPA_CMD, NPA_CMD_COMMIT);
+  bench.model.commit_at(h2 + 2);
+  bench.strobes(4);
+  RefChannel ref;
+  int mismatches = 0;
+  for (uint64_t wall = 0; wall < bench.model.wall(); wall++) {
+    const uint16_t gain = wall >= 30 ? 0x2000 : 0x4000;
+    if (bench.model.stored_sample(3, wall) != ref.step(adc_of(3, wall), wall >= 20 ? 4 : 0, gain)) {
+      mismatches++;
+    }
+  }
+  CHECK_EQ(mismatches, 0);
+}
+
+// A write given before a strobe of an earlier cycle still sorts by cycle.
+void test_report_order() {
+  Bench early;
+  Bench late;
+  early.strobes(5);
+  late.strobes(5);
+  const int64_t h = early.strobe_cycle(5) - 1;
+  early.write_at(h, NPA_DC_SHIFT, 1);
+  early.write_at(h + 6, NPA_CMD, NPA_CMD_COMMIT);
+  early.strobes(3);
+  late.strobes(3);
+  late.write_at(h, NPA_DC_SHIFT, 1);
+  late.write_at(h + 6, NPA_CMD, NPA_CMD_COMMIT);
+  early.model.commit_at(h + 9);
+  late.model.commit_at(h + 9);
+  early.strobes(5);
+  late.strobes(5);
+  int differences = 0;
+  for (uint64_t wall = 0; wall < early.model.wall(); wall++) {
+    for (int i = 0; i < 16; i++) {
+      if (early.model.stored_sample(i, wall) != late.model.stored_sample(i, wall)) differences++;
+    }
+  }
+  CHECK_EQ(differences, 0);
+  check_channels(early, 8, 0, 0x4000, 1, 0x4000, "write given before and after the strobes");
+}
+
+// W1C CLEAR RACING AN EVENT
+void test_w1c_race() {
+  Bench bench;
+  bench.strobes(4);
+
+  // event in h is cleared
+  const int64_t t0 = bench.strobe_cycle(4);
+  bench.ovr[5] = 1;
+  bench.strobe();
+  bench.ovr[5] = 0;
+  bench.write_at(t0, NPA_OVR_CH(0), 1u << 5);
+  CHECK_EQ(bench.read_at(t0 - 1, NPA_OVR_CH(0)), 0u);
+  CHECK_EQ(bench.read_at(t0, NPA_OVR_CH(0)), 1u << 5);
+  CHECK_EQ(bench.read_at(t0 + 1, NPA_OVR_CH(0)), 0u);
+
+  // event in h + 1 survives, given before or after the write
+  const int64_t t1 = bench.strobe_cycle(5);
+  bench.write_at(t1 - 1, NPA_OVR_CH(0), 1u << 5);
+  bench.ovr[5] = 1;
+  bench.strobe();
+  bench.ovr[5] = 0;
+  CHECK_EQ(bench.read_at(t1 + 1, NPA_OVR_CH(0)), 1u << 5);
+  const int64_t t2 = bench.strobe_cycle(6);
+  bench.ovr[6] = 1;
+  bench.strobe();
+  bench.ovr[6] = 0;
+  bench.write_at(t2 - 1, NPA_OVR_CH(0), 1u << 6);
+  CHECK_EQ(bench.read_at(t2 + 1, NPA_OVR_CH(0)), (1u << 5) | (1u << 6));
+
+  // a bit cleared and set at one edge reads 1 throughout, so IRQ.ERROR does not rise again
+  bench.write_at(t2 + 2, NPA_IRQ_STATUS, NPA_IRQ_ERROR);
+  const int64_t t3 = bench.strobe_cycle(7);
+  bench.write_at(t3 - 1, NPA_ERR, NPA_ERR_OVERRANGE);
+  bench.ovr[1] = 1;
+  bench.strobe();
+  bench.ovr[1] = 0;
+  CHECK_EQ(bench.read_at(t3, NPA_ERR), NPA_ERR_OVERRANGE);
+  CHECK_EQ(bench.read_at(t3 + 2, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, 0u);
+
+  // a clear that acts before the event lets the bit read 0, so it rises
+  const int64_t t4 = bench.strobe_cycle(8);
+  bench.write_at(t4 - 2, NPA_ERR, NPA_ERR_OVERRANGE);
+  bench.ovr[1] = 1;
+  bench.strobe();
+  bench.ovr[1] = 0;
+  CHECK_EQ(bench.read_at(t4 - 1, NPA_ERR), 0u);
+  CHECK_EQ(bench.read_at(t4, NPA_ERR), NPA_ERR_OVERRANGE);
+  CHECK_EQ(bench.read_at(t4 - 1, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, 0u);
+  CHECK_EQ(bench.read_at(t4, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, NPA_IRQ_ERROR);
+
+  // byte enables pick the bytes that clear
+  const int64_t t5 = bench.strobe_cycle(9);
+  bench.ovr[2] = 1;
+  bench.ovr[12] = 1;
+  bench.strobe();
+  bench.ovr[2] = 0;
+  bench.ovr[12] = 0;
+  bench.write_at(t5 + 1, NPA_OVR_CH(0), 0xFFFFFFFFu, 0x2);
+  CHECK_EQ(bench.read_at(t5 + 3, NPA_OVR_CH(0)), (1u << 6) | (1u << 5) | (1u << 2) | (1u << 1));
+}
+
+// RC READ RACING AN INCREMENT
+// The model counts a shot in the cycle of its fire strobe.
+void test_rc_race() {
+  Bench bench;
+  bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
+  bench.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 1));
+  bench.write(NPA_CMD, NPA_CMD_SWAP);
+  bench.write(NPA_CMD, NPA_CMD_ARM);
+  bench.strobes(3);
+
+  const int64_t fire1 = bench.strobe_cycle(bench.model.wall());
+  bench.strobe();
+  CHECK_EQ(bench.model.fire(), 0);
+  CHECK_EQ(bench.read_at(fire1 - 1, NPA_CNT_SHOTS), 0u);
+  CHECK_EQ(bench.read_at(fire1, NPA_CNT_SHOTS), 1u);
+  while (bench.model.shot_active()) bench.strobe();
+
+  // a clear served in the cycle before the increment leaves a count of 1
+  const int64_t fire2 = bench.strobe_cycle(bench.model.wall());
+  bench.write_at(fire2 - 1, NPA_CNT_SHOTS, 0, 0x0);
+  bench.strobe();
+  CHECK_EQ(bench.model.fire(), 0);
+  CHECK_EQ(bench.read_at(fire2 - 1, NPA_CNT_SHOTS), 1u);
+  CHECK_EQ(bench.read_at(fire2, NPA_CNT_SHOTS), 1u);
+  CHECK_EQ(bench.read_at(fire2 + 1, NPA_CNT_SHOTS), 1u);
+  while (bench.model.shot_active()) bench.strobe();
+
+  // a clear served in the cycle of the increment takes it
+  const int64_t fire3 = bench.strobe_cycle(bench.model.wall());
+  bench.strobe();
+  CHECK_EQ(bench.model.fire(), 0);
+  bench.write_at(fire3, NPA_CNT_SHOTS, 0);
+  CHECK_EQ(bench.read_at(fire3, NPA_CNT_SHOTS), 2u);
+  CHECK_EQ(bench.read_at(fire3 + 1, NPA_CNT_SHOTS), 0u);
+}
+
+// TIMED AND UNTIMED CALLS AGREE
+// A record after a DC_SHIFT commit depends on the strobe where the filter started, so one
+// strobe later gives a different record.
+std::vector<Beat> record_after_commit(bool timed, uint64_t first_new) {
+  Bench bench;
+  bench.write(NPA_LAW_HDR(0, 0), 0xFFFF0000u);
+  for (int w = 1; w < 4; w++) bench.write(NPA_LAW_HDR(0, w), 0xFFFFFFFFu);
+  for (int i = 0; i < 16; i++) bench.write(NPA_LAW_TXAP(0, i), NPA_TXAP(0, 1, 512 + 31 * i));
+  bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
+  bench.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 1));
+  bench.write(NPA_CMD, NPA_CMD_SWAP);
+
+  std::vector<int> adc(kMaxChannels, 0);
+  std::vector<int> ovr(kMaxChannels, 0);
+  auto strobe = [&] {
+    for (int i = 0; i < 16; i++) adc[i] = adc_of(i, bench.model.wall());
+    if (timed) {
+      bench.model.strobe_at(bench.next_cycle, adc.data(), ovr.data());
+      bench.next_cycle += kCps;
+    } else {
+      bench.model.strobe(adc.data(), ovr.data());
+    }
+  };
+  for (int k = 0; k < 12; k++) strobe();
+  if (timed) {
+    bench.write_at(bench.next_cycle - 3, NPA_DC_SHIFT, 8);
+    bench.write_at(bench.next_cycle - 1, NPA_CMD, NPA_CMD_COMMIT);
+    while (bench.model.wall() < first_new) strobe();
+    bench.model.commit_at(bench.strobe_cycle(first_new) - 1);
+  } else {
+    while (bench.model.wall() < first_new) strobe();
+    bench.write(NPA_DC_SHIFT, 8);
+    bench.write(NPA_CMD, NPA_CMD_COMMIT);
+  }
+  for (int k = 0; k < 10; k++) strobe();
+  bench.write(NPA_CMD, NPA_CMD_ARM);
+  strobe();
+  CHECK_EQ(bench.model.fire(), 0);
+  while (bench.model.shot_active()) strobe();
+  std::vector<Beat> beats;
+  Beat beat;
+  while (bench.model.rec_pop(0, &beat)) beats.push_back(beat);
+  return beats;
+}
+
+bool same_beats(const std::vector<Beat>& a, const std::vector<Beat>& b) {
+  if (a.size() != b.size()) return false;
+  for (size_t k = 0; k < a.size(); k++) {
+    if (a[k].data != b[k].data || a[k].user != b[k].user || a[k].last != b[k].last) return false;
+  }
+  return true;
+}
+
+void test_timed_matches_untimed() {
+  const std::vector<Beat> timed = record_after_commit(true, 15);
+  const std::vector<Beat> untimed = record_after_commit(false, 15);
+  const std::vector<Beat> later = record_after_commit(true, 16);
+  CHECK_EQ(timed.size(), size_t(17));
+  CHECK(same_beats(timed, untimed));
+  CHECK(!same_beats(timed, later));
+}
+
+// CALLS THE MODEL CANNOT PLACE
+void test_refusals() {
+  Bench bench;
+  bench.strobes(5);
+  CHECK(throws([&] { bench.model.strobe_at(bench.next_cycle - kCps, bench.adc.data(), bench.ovr.data()); }));
+  CHECK(throws([&] { bench.model.commit_at(bench.next_cycle); }));
+
+  const int64_t h = bench.next_cycle - 2;
+  bench.write_at(h, NPA_CMD, NPA_CMD_COMMIT);
+  CHECK(throws([&] { bench.model.commit_at(h + 1); }));
+  bench.strobes(3);
+  CHECK(throws([&] { bench.model.commit_at(h + 2); }));
+
+  // a timed commit of new channel settings that must apply without its cycle
+  Bench guess;
+  guess.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
+  guess.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 1));
+  guess.write(NPA_CMD, NPA_CMD_SWAP);
+  guess.write(NPA_CMD, NPA_CMD_ARM);
+  guess.strobes(2);
+  guess.write_at(guess.next_cycle - 10, NPA_GAIN_TRIM(0), 0x1000);
+  guess.write_at(guess.next_cycle - 4, NPA_CMD, NPA_CMD_COMMIT);
+  guess.strobes(3);
+  CHECK(throws([&] { guess.model.fire(); }));
+
+  // without a change of channel settings the commit may apply at the fire
+  Bench plain;
+  plain.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
+  plain.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 1));
+  plain.write(NPA_CMD, NPA_CMD_SWAP);
+  plain.write(NPA_CMD, NPA_CMD_ARM);
+  plain.strobes(2);
+  plain.write_at(plain.next_cycle - 10, NPA_START_DELAY, 70);
+  plain.write_at(plain.next_cycle - 4, NPA_CMD, NPA_CMD_COMMIT);
+  plain.strobes(3);
+  CHECK_EQ(plain.model.fire(), 0);
+  CHECK_EQ(plain.read_at(plain.next_cycle, NPA_STATUS) & NPA_STATUS_COMMIT_PENDING, 0u);
+
+  // history is kept for kHistoryCycles
+  Bench old;
+  old.strobes(2000);
+  CHECK(throws([&] { old.write_at(1000, NPA_ERR, 1); }));
+}
+
+}  // namespace
+
+int main() {
+  test_commit_around_strobe();
+  test_commit_at_earliest();
+  test_shadow_write_during_commit();
+  test_report_order();
+  test_w1c_race();
+  test_rc_race();
+  test_timed_matches_untimed();
+  test_refusals();
+  return check::finish("test_timing");
+}
