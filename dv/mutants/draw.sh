@@ -7,7 +7,7 @@ seed="${1:-neenah-paut-mutants}"
 count_control=15
 count_data=15
 
-control_files="rtl/npa_regs*.sv rtl/npa_lawmem.sv rtl/npa_seq.sv rtl/npa_tx.sv"
+control_files="rtl/npa_regs*.sv rtl/npa_lawmem.sv rtl/npa_seq*.sv rtl/npa_tx.sv"
 data_files="rtl/npa_chan*.sv rtl/npa_dgen*.sv rtl/npa_sum*.sv rtl/npa_adder_tree.sv rtl/npa_post*.sv rtl/npa_isqrt.sv rtl/npa_gate*.sv"
 
 # Operators in a fixed order: pattern@replacement

@@ -1,4 +1,7 @@
 # MUTANTS
-.PHONY: mutants
+.PHONY: mutants mutants-check
 mutants:
 	dv/mutants/run.sh
+
+mutants-check:
+	dv/mutants/check.sh

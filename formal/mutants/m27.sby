@@ -11,7 +11,7 @@ trace: depth 24
 trace: smtbmc yices
 
 [script]
-read_slang -DFORMAL -Wno-index-oob -I rtl --top npa_gate_unit_m27_miter  -F design.f mutant/npa_gate_unit_m27.sv miter/npa_gate_unit_m27_miter.sv
+read_slang -DFORMAL -Wno-index-oob -I rtl --top npa_gate_unit_m27_miter -F design.f mutant/npa_gate_unit_m27.sv miter/npa_gate_unit_m27_miter.sv
 prep -flatten -top npa_gate_unit_m27_miter
 memory_map
 setundef -zero -init

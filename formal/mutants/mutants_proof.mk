@@ -5,10 +5,10 @@
 # means equal), and a counterexample is replayed by SymbiYosys as a readable trace. Only a proof
 # passes; a counterexample, a time-out or an undecided run fails the target.
 MUTANT_PROOF_DIR    := $(BUILD_DIR)/mutant_proofs
-# The undecided ones (m01, m07, m08, m13, m14, m19, m25, m27) are listed in
-# dv/known_issues.tsv and run with MUTANT_PROOF_IDS set on the command line.
-MUTANT_PROOF_IDS    ?= m06 m20
-MUTANT_PROOF_LIMIT  ?= 240
+# The undecided ones (m01, m19) are waived in dv/mutants/waivers.tsv and run with
+# MUTANT_PROOF_IDS set on the command line.
+MUTANT_PROOF_IDS    ?= m06 m07 m08 m13 m14 m20 m25 m27
+MUTANT_PROOF_LIMIT  ?= 300
 MUTANT_PROOF_INPUTS := $(wildcard formal/mutants/*) dv/mutants/mutants.tsv \
                        $(shell grep -v '^+' $(RTL_F)) $(MACRO_MODELS)
 
@@ -33,7 +33,7 @@ $(MUTANT_PROOF_DIR)/%.result: $(MUTANT_PROOF_INPUTS)
 	elif ! (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sh -c \
 	    'sby -f -d model $*.sby model > model.log 2>&1 && \
 	     yosys -q -s miter/npa_miter_aiger.ys > aiger.log 2>&1 && \
-	     yosys-abc -c "read_aiger miter.aig; fold; strash; print_stats; dprove -v" > prove.log 2>&1'); then \
+	     yosys-abc -c "read_aiger miter.aig; fold; strash; print_stats; dprove -v -T 200" > prove.log 2>&1'); then \
 	  echo "UNDECIDED $* (no answer in $(MUTANT_PROOF_LIMIT) s or a tool error, $$dir)" > $@; \
 	elif grep -qE '^(Networks are equivalent|UNSATISFIABLE)' $$dir/prove.log; then \
 	  echo "PROVED $* (full proof, $$(( $$(date +%s) - start )) s)" > $@; \

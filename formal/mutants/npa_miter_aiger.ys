@@ -1,6 +1,7 @@
 read_rtlil model/model/design_prep.il
 opt -full
 techmap
+setundef -zero
 opt -fast
 dffunmap
 aigmap

@@ -1,4 +1,4 @@
-// Miter of npa_post_out against its mutant m25, with every output compared from reset.
+// Miter of npa_post_out against its mutant m25, with the output FIFO's RAM cut.
 module npa_post_out_m25_miter
   import npa_pkg::*;
 #(
@@ -115,6 +115,22 @@ module npa_post_out_m25_miter
       .ev_lost_o(mutant_ev_lost)
   );
 
+  // FIFO RAM CUT
+  // The proof script removes the RAM wrapper and drives the read data of both copies from one
+  // free input, which stands for any memory contents. Their requests must match in every
+  // cycle, so the two memories would hold the same contents. A request field is compared
+  // only when the RAM uses it.
+  logic same_ram;
+
+  assign same_ram =
+      u_original.u_fifo.g_ram.ram_write == u_mutant.u_fifo.g_ram.ram_write &&
+      u_original.u_fifo.g_ram.ram_read == u_mutant.u_fifo.g_ram.ram_read &&
+      (!u_original.u_fifo.g_ram.ram_write ||
+       (u_original.u_fifo.g_ram.wptr_q == u_mutant.u_fifo.g_ram.wptr_q &&
+        u_original.u_fifo.in_data_i == u_mutant.u_fifo.in_data_i)) &&
+      (!u_original.u_fifo.g_ram.ram_read ||
+       u_original.u_fifo.g_ram.rptr_q == u_mutant.u_fifo.g_ram.rptr_q);
+
   // RESET AT START
   logic first_q = 1'b1;
 
@@ -144,7 +160,7 @@ module npa_post_out_m25_miter
   assign same[12] = original_ev_lost == mutant_ev_lost;
 
   always_comb begin
-    assert (&same);
+    assert (&same && same_ram);
   end
 
 endmodule

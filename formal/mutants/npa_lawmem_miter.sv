@@ -1,5 +1,5 @@
-// Miter of npa_lawmem against its mutant m13, with every output compared from reset.
-module npa_lawmem_m13_miter
+// Miter of npa_lawmem against the mutant named by NPA_MUTANT, with the law and sequence RAMs cut.
+module npa_lawmem_miter
   import npa_pkg::*;
 #(
     parameter int unsigned NCH  = 64,
@@ -75,7 +75,7 @@ module npa_lawmem_m13_miter
       .knot_rd_data_o(original_knot_rd_data)
   );
 
-  npa_lawmem_m13 #(
+  `NPA_MUTANT #(
       .NCH (NCH),
       .NLAW(NLAW)
   ) u_mutant (
@@ -107,6 +107,66 @@ module npa_lawmem_m13_miter
       .knot_rd_data_o(mutant_knot_rd_data)
   );
 
+  // MEMORIES CUT
+  // The proof script removes the RAM wrappers and drives the read data of both copies from one
+  // free input, which stands for any memory contents. Their requests must match in every
+  // cycle, so the two memories would hold the same contents. A request field is compared
+  // only when the RAM uses it.
+  `define NPA_SAME_1RW(CE_A, CE_B, WE_A, WE_B, ADDR_A, ADDR_B, DATA_A, DATA_B) \
+      ((CE_A) == (CE_B) && (!(CE_A) || ((WE_A) == (WE_B) && (ADDR_A) == (ADDR_B))) && \
+       (!((CE_A) && (WE_A)) || (DATA_A) == (DATA_B)))
+
+  logic [7:0] same_ram;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_cut
+    logic original_law_we;
+    logic mutant_law_we;
+    logic original_seq_we;
+    logic mutant_seq_we;
+
+    assign original_law_we = !u_original.law_owned[bank] && u_original.ram_write;
+    assign mutant_law_we = !u_mutant.law_owned[bank] && u_mutant.ram_write;
+    assign original_seq_we = !u_original.seq_owned[bank] && u_original.ram_write;
+    assign mutant_seq_we = !u_mutant.seq_owned[bank] && u_mutant.ram_write;
+
+    assign same_ram[4*bank+0] = `NPA_SAME_1RW(
+            u_original.g_bank[bank].knot_ce,
+            u_mutant.g_bank[bank].knot_ce,
+            original_law_we,
+            mutant_law_we,
+            u_original.g_bank[bank].knot_addr,
+            u_mutant.g_bank[bank].knot_addr,
+            u_original.knot_wrow,
+            u_mutant.knot_wrow);
+    assign same_ram[4*bank+1] = `NPA_SAME_1RW(
+            u_original.g_bank[bank].txap_ce,
+            u_mutant.g_bank[bank].txap_ce,
+            original_law_we,
+            mutant_law_we,
+            u_original.g_bank[bank].txap_addr,
+            u_mutant.g_bank[bank].txap_addr,
+            u_original.txap_wrow,
+            u_mutant.txap_wrow);
+    assign same_ram[4*bank+2] = `NPA_SAME_1RW(
+            u_original.g_bank[bank].hdr_ce,
+            u_mutant.g_bank[bank].hdr_ce,
+            original_law_we,
+            mutant_law_we,
+            u_original.g_bank[bank].hdr_addr,
+            u_mutant.g_bank[bank].hdr_addr,
+            u_original.hdr_wrow,
+            u_mutant.hdr_wrow);
+    assign same_ram[4*bank+3] = `NPA_SAME_1RW(
+            u_original.g_bank[bank].seq_ce,
+            u_mutant.g_bank[bank].seq_ce,
+            original_seq_we,
+            mutant_seq_we,
+            u_original.g_bank[bank].seq_addr,
+            u_mutant.g_bank[bank].seq_addr,
+            u_original.wdata_q[15:0],
+            u_mutant.wdata_q[15:0]);
+  end
+
   // RESET AT START
   logic first_q = 1'b1;
 
@@ -131,7 +191,7 @@ module npa_lawmem_m13_miter
   assign same[7] = original_knot_rd_data == mutant_knot_rd_data;
 
   always_comb begin
-    assert (&same);
+    assert (&same && &same_ram);
   end
 
 endmodule
