@@ -42,6 +42,8 @@ package npa_tb_env_pkg;
     int bank_laws;
     int adc_max;
     int norm_default;
+    int hilbert_count;  // N_H
+    int filter_roll;  // R, also START_MIN
 
     // MODEL AND SCOREBOARDS
     chandle model;
@@ -136,6 +138,8 @@ package npa_tb_env_pkg;
       bank_laws = nlaw / 2;
       adc_max = (1 << (adc_w - 1)) - 1;
       norm_default = $clog2(nch);
+      hilbert_count = spec_hilbert_count(cps);
+      filter_roll = spec_roll(cps);
       model = npa_model_new(nch, cps, nbeam, adc_w, dly_depth, nlaw);
       rec_sb = new(model, nbeam);
       gate_sb = new(model, nbeam);
@@ -171,7 +175,7 @@ package npa_tb_env_pkg;
       last_ar_cycle = 0;
       clear_shot_state();
       npa_log::info($sformatf(
-                    "%s seed %0d NCH %0d CPS %0d NBEAM %0d ADC_W %0d DLY_DEPTH %0d NLAW %0d",
+                    "%s seed %0d NCH %0d CPS %0d NBEAM %0d ADC_W %0d DLY_DEPTH %0d NLAW %0d (N_H %0d, R %0d)",
                     test_name,
                     seed,
                     nch,
@@ -179,7 +183,9 @@ package npa_tb_env_pkg;
                     nbeam,
                     adc_w,
                     dly_depth,
-                    nlaw
+                    nlaw,
+                    hilbert_count,
+                    filter_roll
                     ));
     endfunction
 
@@ -204,10 +210,10 @@ package npa_tb_env_pkg;
         fire_to[ch]   = 0;
       end
       active_table = 0;
-      shadow_start = int'(StartMin);
+      shadow_start = filter_roll;
       shadow_norm = norm_default;
       shadow_width = 8;
-      set_start = int'(StartMin);
+      set_start = filter_roll;
       set_norm = norm_default;
       set_width = 8;
     endfunction
@@ -834,7 +840,7 @@ package npa_tb_env_pkg;
 
     // LAWS AND SEQUENCES
     function int t_prf_min(int start, int len);
-      return int'(TSetup) + nbeam + (start + len + int'(Roll) + int'(DMin)) * cps;
+      return int'(TSetup) + nbeam + (start + len + filter_roll + int'(DMin)) * cps;
     endfunction
 
     function int unsigned seq_addr(int table_sel, int entry);
@@ -988,7 +994,7 @@ package npa_tb_env_pkg;
       wr(RegDcShift, dc_shift, 4'hF, 0);
       wr(RegNormShift, norm, 4'hF, 0);
       wr(RegPulseWidth, pulse_width, 4'hF, 0);
-      shadow_start = (start < int'(StartMin)) ? int'(StartMin) : start;
+      shadow_start = (start < filter_roll) ? filter_roll : start;
       shadow_norm  = norm;
       shadow_width = (pulse_width == 0) ? 1 : pulse_width;
     endtask

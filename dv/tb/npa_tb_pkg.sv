@@ -7,6 +7,69 @@ package npa_tb_pkg;
   localparam int TrigOutLen = 16;
   localparam int KnotDelayOne = 64;  // one sample in the knot delay field
   localparam int ClosingCountMask = 16'hFFFF;
+  localparam int HilbertWordsMax = 32;
+
+  // Hilbert coefficient count N_H: 64 / CPS rounded up to a power of two.
+  function automatic int spec_hilbert_count(int cps);
+    int count;
+    count = 8;
+    while (count * cps < 64) count *= 2;
+    return count;
+  endfunction
+
+  // Filter roll R, which is also START_MIN.
+  function automatic int spec_roll(int cps);
+    return 31 + 2 * spec_hilbert_count(cps);
+  endfunction
+
+  // Reset values of q_1, q_3 .. from the table of the interface specification.
+  function automatic int spec_hilbert_default(int count, int k);
+    int q8 [ 8];
+    int q16[16];
+    int q32[32];
+    q8 = '{20688, 6450, 3377, 1952, 1128, 618, 305, 138};
+    q16 = '{20805, 6788, 3902, 2612, 1861, 1362, 1006, 741, 540, 386, 269, 182, 118, 72, 40, 25};
+    q32 = '{
+        20847,
+        6912,
+        4104,
+        2885,
+        2197,
+        1750,
+        1434,
+        1196,
+        1011,
+        861,
+        737,
+        633,
+        544,
+        468,
+        402,
+        345,
+        294,
+        251,
+        212,
+        179,
+        150,
+        124,
+        102,
+        83,
+        67,
+        54,
+        42,
+        32,
+        24,
+        18,
+        13,
+        15
+    };
+    if (k < 0 || k >= count) return 0;
+    case (count)
+      8: return q8[k];
+      16: return q16[k];
+      default: return q32[k];
+    endcase
+  endfunction
 
   typedef enum int {
     RecWhole,
@@ -47,6 +110,8 @@ package npa_tb_pkg;
     int aperture_growth;
     int aperture_max;
     int aperture_taper;
+    int growth_start;  // n_g, signed record samples
+    bit normalize;
     int gate_start[Ngate];
     int gate_len[Ngate];
     int gate_thr[Ngate];
@@ -71,6 +136,8 @@ package npa_tb_pkg;
       aperture_growth = 0;
       aperture_max = 0;
       aperture_taper = 0;
+      growth_start = 0;
+      normalize = 1'b0;
       foreach (gate_start[g]) begin
         gate_start[g] = 0;
         gate_len[g] = 0;
@@ -105,12 +172,10 @@ package npa_tb_pkg;
       case (w)
         0, 1, 2, 3: word = {knot_pos[2*w+1][15:0], knot_pos[2*w][15:0]};
         4:
-        word = {
-          aperture_en, aperture_taper[2:0], 4'd0, aperture_half[11:0], 4'd0, aperture_center[11:0]
-        };
+        word = {aperture_en, aperture_taper[2:0], aperture_half[11:0], 4'd0, aperture_center[11:0]};
         5: word = {12'd0, aperture_growth[19:0]};
         6: word = {20'd0, aperture_max[11:0]};
-        7: word = 32'h0;
+        7: word = {normalize, 14'd0, growth_start[16:0]};
         default: begin
           if (w[0] == 1'b0) begin
             word = {gate_len[(w-8)/2][15:0], gate_start[(w-8)/2][15:0]};

@@ -20,6 +20,7 @@ package npa_tb_tests_pkg;
         4: return 32'hFFFF_0FFF;
         5: return 32'h000F_FFFF;
         6: return 32'h0000_0FFF;
+        7: return 32'hFFFF_FFFF;  // spare bits of 0x221C are stored too
         9, 11, 13, 15: return 32'h0003_FFFF;
         default: return 32'hFFFF_FFFF;
       endcase
@@ -45,6 +46,7 @@ package npa_tb_tests_pkg;
       if (!found) run_sweep_test(test_name, found);
       if (!found) run_echo_test(test_name, found);
       if (!found) run_corner_test(test_name, found);
+      if (!found) run_tof_test(test_name, found);
       if (!found) $fatal(1, "[tb] unknown test %s", test_name);
       finish_test();
     endtask
@@ -52,6 +54,7 @@ package npa_tb_tests_pkg;
 `include "npa_tb_tests_sweep.svh"
 `include "npa_tb_tests_echo.svh"
 `include "npa_tb_tests_corner.svh"
+`include "npa_tb_tests_tof.svh"
 
 
     // Register reset values, access types, clamps, W1C, SLVERR and ordering.
@@ -90,6 +93,7 @@ package npa_tb_tests_pkg;
       rd_expect(RegParam0, nch | (cps << 8) | (nbeam << 12) | (adc_w << 16), 32'hFFFF_FFFF,
                 "PARAM0");
       rd_expect(RegParam1, dly_depth | (nlaw << 16), 32'hFFFF_FFFF, "PARAM1");
+      rd_expect(RegParam2, filter_roll | (hilbert_count << 8), 32'hFFFF_FFFF, "PARAM2");
       rd_expect(RegCtrl, 0, 32'hFFFF_FFFF, "CTRL");
       rd_expect(RegCmd, 0, 32'hFFFF_FFFF, "CMD");
       rd_expect(RegStatus, 0, 32'hFFFF_FFBF, "STATUS");
@@ -103,19 +107,22 @@ package npa_tb_tests_pkg;
       rd_expect(RegWdog, 4096, 32'hFFFF_FFFF, "WDOG");
       rd(RegSweepNext, data);
       rd_expect(RegSweepActive, 0, 32'hFFFF_FFFF, "SWEEP_ACTIVE");
-      rd_expect(RegStartDelay, StartMin, 32'hFFFF_FFFF, "START_DELAY");
+      rd_expect(RegStartDelay, filter_roll, 32'hFFFF_FFFF, "START_DELAY");
       rd_expect(RegRecLen, RecLenMin, 32'hFFFF_FFFF, "REC_LEN");
       rd_expect(RegDecim, 1, 32'hFFFF_FFFF, "DECIM");
       rd_expect(RegMode, 0, 32'hFFFF_FFFF, "MODE");
       rd_expect(RegDcShift, 0, 32'hFFFF_FFFF, "DC_SHIFT");
       rd_expect(RegNormShift, norm_default, 32'hFFFF_FFFF, "NORM_SHIFT");
       rd_expect(RegPulseWidth, 8, 32'hFFFF_FFFF, "PULSE_WIDTH");
+      rd_expect(RegFitSpan, 2, 32'hFFFF_FFFF, "FIT_SPAN");
       for (int j = 0; j < 32; j++) begin
         rd_expect(RegFirA + 4 * j, (j == 31) ? 16384 : 0, 32'hFFFF_FFFF, "FIR_A");
         rd_expect(RegFirB + 4 * j, (j == 31) ? 16384 : 0, 32'hFFFF_FFFF, "FIR_B");
       end
-      for (int k = 0; k < 8; k++)
-        rd_expect(RegHilbert + 4 * k, HilDefault[k], 32'hFFFF_FFFF, "HILBERT");
+      for (int k = 0; k < hilbert_count; k++) begin
+        rd_expect(RegHilbert + 4 * k, spec_hilbert_default(hilbert_count, k), 32'hFFFF_FFFF,
+                  "HILBERT");
+      end
       rd_expect(RegTcg, 32'h0100_0000, 32'hFFFF_FFFF, "TCG_POS[0]");
       for (int j = 0; j < 16; j++) begin
         if (j > 0) rd_expect(RegTcg + 8 * j, 32'h0000_FFFF, 32'h0000_FFFF, "TCG_POS position");
@@ -130,13 +137,16 @@ package npa_tb_tests_pkg;
       rd_expect(RegId, IdValue, 32'hFFFF_FFFF, "ID after a write");
       wr(RegParam0, 32'hFFFF_FFFF, 4'hF, 0);
       rd(RegParam0, data);
+      wr(RegParam2, 32'hFFFF_FFFF, 4'hF, 0);
+      rd_expect(RegParam2, filter_roll | (hilbert_count << 8), 32'hFFFF_FFFF,
+                "PARAM2 after a write");
       wr(RegSweepActive, 32'h0001_0007, 4'hF, 0);
       rd_expect(RegSweepActive, 0, 32'hFFFF_FFFF, "SWEEP_ACTIVE after a write");
       rd_expect(RegCmd, 0, 32'hFFFF_FFFF, "CMD");
 
       // READ AND WRITE WITH RANDOM STROBES
       for (int i = 0; i < 40; i++) begin
-        int unsigned rw_regs[12];
+        int unsigned rw_regs[13];
         bit [3:0] strb;
         rw_regs = '{
             RegCtrl,
@@ -150,9 +160,10 @@ package npa_tb_tests_pkg;
             RegDcShift,
             RegNormShift,
             RegPulseWidth,
+            RegFitSpan,
             RegIrqEnable
         };
-        addr = rw_regs[$urandom_range(0, 11)];
+        addr = rw_regs[$urandom_range(0, 12)];
         value = $urandom();
         if (addr == RegCtrl) value &= ~CtrlTrigExt;
         strb = $urandom_range(1, 15);
@@ -165,7 +176,7 @@ package npa_tb_tests_pkg;
         ))
           0: addr = RegFirA + 4 * $urandom_range(0, 31);
           1: addr = RegFirB + 4 * $urandom_range(0, 31);
-          2: addr = RegHilbert + 4 * $urandom_range(0, 7);
+          2: addr = RegHilbert + 4 * $urandom_range(0, hilbert_count - 1);
           3: addr = RegTcg + 4 * $urandom_range(0, 31);
           default: addr = RegGainTrim + 4 * $urandom_range(0, nch - 1);
         endcase
@@ -176,7 +187,15 @@ package npa_tb_tests_pkg;
 
       // CLAMPS
       wr(RegStartDelay, 3, 4'hF, 0);
-      rd_expect(RegStartDelay, StartMin, 32'hFFFF, "START_DELAY below 47");
+      rd_expect(RegStartDelay, filter_roll, 32'hFFFF, "START_DELAY below R");
+      wr(RegStartDelay, filter_roll - 1, 4'hF, 0);
+      rd_expect(RegStartDelay, filter_roll, 32'hFFFF, "START_DELAY of R - 1");
+      wr(RegStartDelay, filter_roll, 4'hF, 0);
+      rd_expect(RegStartDelay, filter_roll, 32'hFFFF, "START_DELAY of R");
+      wr(RegFitSpan, 32'hFFFF_FFFF, 4'hF, 0);
+      rd_expect(RegFitSpan, 3, 32'h3, "FIT_SPAN of 3");
+      wr(RegFitSpan, 0, 4'h1, 0);
+      rd_expect(RegFitSpan, 0, 32'h3, "FIT_SPAN of 0");
       wr(RegStartDelay, 1000, 4'hF, 0);
       rd_expect(RegStartDelay, 1000, 32'hFFFF, "START_DELAY");
       wr(RegRecLen, 5, 4'hF, 0);
@@ -242,7 +261,6 @@ package npa_tb_tests_pkg;
 
       // UNMAPPED ADDRESSES
       unmapped = '{
-          32'h00C,
           32'h028,
           32'h02C,
           32'h05C,
@@ -250,10 +268,10 @@ package npa_tb_tests_pkg;
           32'h07C,
           32'h088,
           32'h0FC,
-          32'h11C,
+          32'h120,
           32'h200,
           32'hFFC,
-          32'h1120,
+          32'h1180,
           32'h11FC,
           32'h1280,
           32'h13FC,
@@ -262,6 +280,7 @@ package npa_tb_tests_pkg;
           32'h10000,
           32'h3F_FFFC
       };
+      if (hilbert_count < HilbertWordsMax) unmapped.push_back(RegHilbert + 4 * hilbert_count);
       if (nch < 128) begin
         unmapped.push_back(RegGainTrim + 4 * nch);
         unmapped.push_back(law_addr(bank_laws, 8 * nch));
@@ -475,7 +494,7 @@ package npa_tb_tests_pkg;
       budget = 1000000;
       start_block();
       clear_counters();
-      start = 60;
+      start = filter_roll + 13;
       len = 100;
       entries = 3;
       modes = '{1, 1, 1, 0, 0};
@@ -532,7 +551,7 @@ package npa_tb_tests_pkg;
       budget = 800000;
       start_block();
       clear_counters();
-      start = 80;
+      start = filter_roll + 33;
       len = 96;
       entries = 4;
       prf = t_prf_min(start, len);
@@ -623,7 +642,7 @@ package npa_tb_tests_pkg;
       budget = 600000;
       start_block();
       clear_counters();
-      start = 70;
+      start = filter_roll + 23;
       len = 80;
       entries = 3;
       prf = t_prf_min(start, len);
@@ -654,7 +673,7 @@ package npa_tb_tests_pkg;
       budget = 3000000;
       start_block();
       clear_counters();
-      start = int'(StartMin);
+      start = filter_roll;
       len = int'(RecLenMin);
       entries = cps + 2;
       prf_min = t_prf_min(start, len);
@@ -752,7 +771,7 @@ package npa_tb_tests_pkg;
       budget = 3000000;
       start_block();
       clear_counters();
-      start = int'(StartMin);
+      start = filter_roll;
       len = int'(RecLenMin);
 
       // Enough long shots to overfill the output FIFO by two, and enough
@@ -919,7 +938,7 @@ package npa_tb_tests_pkg;
       budget = 800000;
       start_block();
       clear_counters();
-      start = 60;
+      start = filter_roll + 13;
       len   = 64;
       prf   = t_prf_min(start, len) + 20;
       make_laws(0, 0, nbeam, 10, 40, 8, adc_max / 5, len, norm_default);
@@ -984,7 +1003,7 @@ package npa_tb_tests_pkg;
       budget = 800000;
       start_block();
       clear_counters();
-      start = 60;
+      start = filter_roll + 13;
       len = 64;
       entries = 3;
       spacing = int'(TxWindow) + 600;
@@ -1043,7 +1062,7 @@ package npa_tb_tests_pkg;
       budget = 600000;
       start_block();
       clear_counters();
-      start = 60;
+      start = filter_roll + 13;
       len = 64;
       entries = 3;
       prf = t_prf_min(start, len);

@@ -60,8 +60,9 @@ endtask
 
 // Write whose AW is presented from cycle aw_at and W from cycle w_at, with
 // BREADY held low for b_hold cycles of BVALID. The model hears of the write
-// when its address is taken, which is when the block checks it against
-// the live configuration. With to_model clear the caller tells the model.
+// once both its address and its data have been taken, which is when the
+// block serves it and checks it against the live configuration. With
+// to_model clear the caller tells the model.
 task corner_write_split(input int unsigned addr, input int unsigned data, input longint aw_at,
                         input longint w_at, input int b_hold, input bit to_model,
                         output longint aw_taken, output longint w_taken, output int resp,
@@ -111,12 +112,13 @@ task corner_write_split(input int unsigned addr, input int unsigned data, input 
       aw_done  = 1'b1;
       aw_taken = edge_cycle();
       vif.awvalid <= 1'b0;
-      if (to_model) model_resp = npa_model_axi_write(model, int'(addr), int'(data), 4'hF);
+      if (w_done && to_model) model_resp = npa_model_axi_write(model, int'(addr), int'(data), 4'hF);
     end
     if (vif.wvalid && vif.wready) begin
       w_done  = 1'b1;
       w_taken = edge_cycle();
       vif.wvalid <= 1'b0;
+      if (aw_done && to_model) model_resp = npa_model_axi_write(model, int'(addr), int'(data), 4'hF);
     end
     @(negedge vif.clk);
   end
@@ -219,7 +221,7 @@ task t_abort_idle();
   clear_counters();
 
   // NORMAL SWEEP
-  start = 64;
+  start = filter_roll + 17;
   len = 96;
   entries = 4;
   prf = t_prf_min(start, len) + 24;
@@ -259,7 +261,7 @@ task t_knots();
   budget = 900000;
   start_block();
   clear_counters();
-  start = 80;
+  start = filter_roll + 33;
   len = 128;
   entries = 2;
   max_delay = 40;
@@ -281,9 +283,12 @@ task t_knots();
       // The echo no longer lines up on the fitted delays, so gate A takes any signal.
       laws[law].gate_thr[0] = 1;
       corner_write_header(law, 9, 9);
+      // The last segment runs on through the roll, up to 96 samples at the
+      // longest Hilbert filter, so the delays start 24 samples up to stay
+      // clear of the clamp at zero.
       for (int k = 0; k < KnotN; k++) begin
         for (int ch = 0; ch < nch; ch++) begin
-          delay64 = 64 * (laws[law].delay[ch] + 8) + $urandom_range(0, 63);
+          delay64 = 64 * (laws[law].delay[ch] + 24) + $urandom_range(0, 63);
           slope = longint'($urandom_range(0, 1 << 17)) - (1 << 16);
           inc = longint'($urandom_range(0, 1 << 22)) - (1 << 21);
           corner_write_knot(law, k, ch, corner_knot(delay64, slope, inc));
@@ -319,7 +324,7 @@ task t_taper();
   budget = 900000;
   start_block();
   clear_counters();
-  start = 60;
+  start = filter_roll + 13;
   len = 128;
   laws_used = 8;
   entries = (laws_used + nbeam - 1) / nbeam;
@@ -401,7 +406,7 @@ task t_tcg_saturate();
   budget = 900000;
   start_block();
   clear_counters();
-  start = 60;
+  start = filter_roll + 13;
   len = 256;
   entries = 2;
   prf = t_prf_min(start, len) + 20;
@@ -478,10 +483,11 @@ task t_axi_corners();
   int unsigned data;
   int fires_before;
   bit [63:0] knot;
+  int spare_law;
   budget = 1500000;
   start_block();
   clear_counters();
-  start = 60;
+  start = filter_roll + 13;
   len   = 64;
   prf   = ((t_prf_min(start, len) + 40 + cps - 1) / cps) * cps;
   setup_bank_sweep(0, 0, 2, start, len, norm_default, 30, adc_max / 5);
@@ -708,12 +714,16 @@ task t_axi_corners();
   err_allowed |= 1 << ErrStrobe;
 
   // LAW WRITE IN PROGRESS AT A SWAP BOUNDARY
-  // Bank A runs a sweep of two shots with a swap to bank B pending. A
-  // write to a bank B law sends its address in the last shot and its data
-  // after that shot has ended, so the swap must wait and the write must
-  // pass. The law is one that no shot uses, so a refused write shows in
-  // BRESP and in a read-back once bank B is idle again.
+  // Bank A runs a sweep of two shots with a swap to bank B pending. A write
+  // to a bank B law sends its address in the last shot and its data after
+  // that shot has ended. The write is served only once its data is taken,
+  // and the swap does not wait for it, so the write meets bank B in use and
+  // is refused. The law is one that no shot uses, and the word keeps the
+  // value written while bank B was idle.
   axi_jitter = 0;
+  spare_law = bank_laws + bank_laws / 2 + 4;
+  wr(law_addr(spare_law, 8 * 3), 64 * 9 + 1, 4'hF, 0);
+  wr(law_addr(spare_law, 8 * 4), 64 * 11 + 2, 4'hF, 0);
   set_sweep(0, 1'b1, 1'b0, 2);
   wr(RegSweepNext, (2 << 16) | 32'h4 | 1, 4'hF, 0);
   wr(RegCtrl, CtrlTrigOutEn | CtrlSingle, 4'hF, 0);
@@ -725,8 +735,8 @@ task t_axi_corners();
   wait_fires(fires_before + 2, 3 * prf);
   fire = fire_cycles[fire_cycles.size()-1];
   knot = corner_knot(64 * 17 + 5, 0, 0);
-  corner_write_split(law_addr(bank_laws + 20, 8 * 3), knot[31:0], fire + 100,
-                     fire + (start + len + int'(Roll) + int'(DMin)) * cps + 200, 0, 1'b1, aw_taken,
+  corner_write_split(law_addr(spare_law, 8 * 3), knot[31:0], fire + 100,
+                     fire + (start + len + filter_roll + int'(DMin)) * cps + 200, 0, 1'b1, aw_taken,
                      w_taken, resp, model_resp);
   npa_log::info($sformatf(
                 "law write across the boundary: AW taken in cycle %0d, W in cycle %0d, shot fired in cycle %0d, BRESP %0d",
@@ -739,6 +749,12 @@ task t_axi_corners();
     npa_log::info(
         "the block took the address only with its data, so that write was not in progress at the boundary");
   end
+  if (resp != 2) begin
+    npa_log::error($sformatf(
+                   "law write whose data came after the boundary: BRESP %0d, expected SLVERR because the swap had put its bank in use",
+                   resp
+                   ));
+  end
   poll(RegStatus, StatusArmed | StatusState | StatusSwapPending, 0, 4 * prf,
        "swap after the law write");
   npa_model_sync(model);
@@ -746,7 +762,8 @@ task t_axi_corners();
   rd_expect(RegSweepActive, (2 << 16) | 32'h4 | 1, 32'hFFFF_FFFF, "SWEEP_ACTIVE after the swap");
 
   // The same with bank B running and the response of a bank A write held
-  // until after the boundary.
+  // until after the boundary. This write is served in the shot, so the swap
+  // waits for its response and the write passes.
   wr(RegSweepNext, (2 << 16) | 32'h2, 4'hF, 0);
   fires_before = fires_seen;
   wr(RegCmd, CmdArm, 4'hF, 0);
@@ -757,7 +774,7 @@ task t_axi_corners();
   laws[0].delay[2] = laws[0].delay[2] + 3;
   knot = laws[0].knot_word(0, 2);
   corner_write_split(law_addr(0, 8 * 2), knot[31:0], fire + 100, fire + 100,
-                     (start + len + int'(Roll) + int'(DMin)) * cps + 200, 1'b1, aw_taken, w_taken,
+                     (start + len + filter_roll + int'(DMin)) * cps + 200, 1'b1, aw_taken, w_taken,
                      resp, model_resp);
   if (resp != 0) npa_log::error($sformatf("law write served before the boundary: BRESP %0d", resp));
   poll(RegStatus, StatusArmed | StatusState | StatusSwapPending, 0, 4 * prf,
@@ -765,8 +782,46 @@ task t_axi_corners();
   npa_model_sync(model);
   active_table = 0;
   run_single_sweep(prf, 4 * prf);
-  rd_expect(law_addr(bank_laws + 20, 8 * 3), 64 * 17 + 5, 32'hFFFF_FFFF,
-            "law word written while a swap waited at the boundary");
+
+  // DATA BEFORE ADDRESS ACROSS A SWAP BOUNDARY
+  // Bank A runs again with a swap to bank B pending. The data of a bank B
+  // write comes in the last shot and its address after the shot, so the
+  // write is served after the swap and is refused.
+  wr(RegSweepNext, (2 << 16) | 32'h4 | 1, 4'hF, 0);
+  fires_before = fires_seen;
+  wr(RegCmd, CmdArm, 4'hF, 0);
+  wait_fires(fires_before + 1, 3 * prf);
+  wr(RegCmd, CmdSwap, 4'hF, 0);
+  wait_fires(fires_before + 2, 3 * prf);
+  fire = fire_cycles[fire_cycles.size()-1];
+  knot = corner_knot(64 * 19 + 7, 0, 0);
+  corner_write_split(law_addr(spare_law, 8 * 4), knot[31:0],
+                     fire + (start + len + filter_roll + int'(DMin)) * cps + 200, fire + 100, 0,
+                     1'b1, aw_taken, w_taken, resp, model_resp);
+  npa_log::info($sformatf(
+                "law write with W first: W taken in cycle %0d, AW in cycle %0d, shot fired in cycle %0d, BRESP %0d",
+                w_taken,
+                aw_taken,
+                fire,
+                resp
+                ));
+  if (resp != 2) begin
+    npa_log::error($sformatf(
+                   "law write whose address came after the boundary: BRESP %0d, expected SLVERR because the swap had put its bank in use",
+                   resp
+                   ));
+  end
+  poll(RegStatus, StatusArmed | StatusState | StatusSwapPending, 0, 4 * prf,
+       "swap before the late address");
+  npa_model_sync(model);
+  active_table = 1;
+
+  // Back to bank A, so that bank B can be read.
+  set_sweep(0, 1'b1, 1'b0, 2);
+  rd_expect(law_addr(spare_law, 8 * 3), 64 * 9 + 1, 32'hFFFF_FFFF,
+            "law word after a write refused at the boundary");
+  rd_expect(law_addr(spare_law, 8 * 4), 64 * 11 + 2, 32'hFFFF_FFFF,
+            "law word after a write with late address refused at the boundary");
 
   // LAW NUMBERS MODULO NLAW
   // Only a build with NLAW below 256 can hold a table entry at or above NLAW.
@@ -799,7 +854,7 @@ task t_strobe_early();
   budget = 800000;
   start_block();
   clear_counters();
-  start = 60;
+  start = filter_roll + 13;
   len = 96;
   entries = 4;
   early_entry = 2;
@@ -830,7 +885,7 @@ task t_strobe_early();
   wait_fires(early_entry + 1, 2 * prf);
   foreach (saved_echo[key]) laws[key].echo_n = saved_echo[key];
   fire = fire_cycles[early_entry];
-  record_end = fire + (start + len + int'(Roll) + int'(DMin) + 4) * cps;
+  record_end = fire + (start + len + filter_roll + int'(DMin) + 4) * cps;
   records_before = rec_sb.records;
   whole_before = rec_sb.whole;
 

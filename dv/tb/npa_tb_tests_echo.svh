@@ -75,7 +75,7 @@
     // FILTER SETTINGS
     int fir_a[FirHalf];
     int fir_b[FirHalf];
-    int hilbert[HilCoefs];
+    int hilbert[HilbertWordsMax];  // q_1, q_3 .., the first N_H are used
 
     // PROCESSES
     task echo_start();
@@ -388,11 +388,13 @@
     endfunction
 
     task write_hilbert();
-      for (int k = 0; k < HilCoefs; k++) wr(RegHilbert + 4 * k, hilbert[k] & 16'hFFFF, 4'hF, 0);
+      for (int k = 0; k < hilbert_count; k++) begin
+        wr(RegHilbert + 4 * k, hilbert[k] & 16'hFFFF, 4'hF, 0);
+      end
     endtask
 
     function void hilbert_reset_values();
-      foreach (hilbert[k]) hilbert[k] = int'($signed(HilDefault[k]));
+      foreach (hilbert[k]) hilbert[k] = spec_hilbert_default(hilbert_count, k);
     endfunction
 
     task write_tcg_point(int j, int position, int gain, int slope);
@@ -673,10 +675,12 @@
       set_gate(11, 0, 30, 40, 3000, 1'b1);
 
       // SETTINGS
+      // The fit positions expected below are those of a span of 1.
       echo_program(laws_used, entries, 1);
       echo_settings(start, len, 1, 1);
       foreach (hilbert[k]) hilbert[k] = 0;
       write_hilbert();
+      wr(RegFitSpan, 0, 4'hF, 0);
       commit_settings();
       wr(RegIrqEnable, IrqAll, 4'hF, 0);
 
@@ -808,6 +812,7 @@
       echo_settings(start, len, 1, 1);
       hilbert_reset_values();
       write_hilbert();
+      wr(RegFitSpan, 2, 4'hF, 0);
       commit_settings();
       rec_duty  = 60;
       gate_duty = 50;
@@ -832,7 +837,7 @@
       echo_start();
       echo_dither = 0.5;
       adc_noise = 2;
-      start = 80;
+      start = filter_roll + 33;
       entries = 2;
       decims = '{1, 7, 16};
       lengths = '{64, 16384};
@@ -1419,11 +1424,13 @@
       end
 
       // BLACKMAN TAPER
-      for (int k = 0; k < HilCoefs; k++) begin
+      for (int k = 0; k < hilbert_count; k++) begin
         real m;
         real taper;
+        real span;
         m = real'(2 * k + 1);
-        taper = 0.42 + 0.5 * $cos(EchoPi * m / 16.0) + 0.08 * $cos(2.0 * EchoPi * m / 16.0);
+        span = real'(2 * hilbert_count);
+        taper = 0.42 + 0.5 * $cos(EchoPi * m / span) + 0.08 * $cos(2.0 * EchoPi * m / span);
         hilbert[k] = int'(2.0 / (EchoPi * m) * taper * 32768.0);
       end
       write_hilbert();
@@ -1432,8 +1439,9 @@
 
       // EXTREME VALUES
       // Signs follow sin(m w) at 8 MHz, so the quadrature gain there is about
-      // 11 and Q of the first burst saturates.
-      for (int k = 0; k < HilCoefs; k++) begin
+      // 11 with 8 coefficients and more with longer tables, and Q of the first
+      // burst saturates.
+      for (int k = 0; k < hilbert_count; k++) begin
         hilbert[k] = ($sin(2.0 * EchoPi * real'(2 * k + 1) * 8.0 / SampleMhz) < 0.0) ? -32768 :
             32767;
       end
@@ -1460,11 +1468,11 @@
 
     // GATE RESULT LATENCY
     // The last record sample reaches the gates after the strobe of its chain
-    // input n = L + 45 and the pipeline behind it. The latency is measured
+    // input n = L + R - 2 and the pipeline behind it. The latency is measured
     // from the strobe of n = L + R - 1, one strobe later, to the first cycle
     // with beat 0 of the result valid. That strobe comes before the sample
     // reaches the gates, so the figure is an upper bound on the latency the
-    // specification limits.
+    // specification limits. The fit span is 8 throughout.
     task t_gate_latency();
       int start;
       int lens[3];
@@ -1484,7 +1492,7 @@
       echo_start();
       echo_dither = 0.5;
       adc_noise = 1;
-      start = int'(StartMin);
+      start = filter_roll;
       lens = '{64, 200, 64};
       decims = '{1, 3, 1};
       entry_counts = '{8, 4, 8};
@@ -1519,7 +1527,9 @@
           end
         end
 
+        // The widest fit span keeps the most samples behind the last one.
         echo_settings(start, len, decims[run], run == 0);
+        wr(RegFitSpan, 3, 4'hF, 0);
         commit_settings();
         rec_duty  = 100;
         gate_duty = 100;
@@ -1565,7 +1575,7 @@
               break;
             end
           end
-          strobe_index += start + len + int'(Roll) - 1 + int'(DMin);
+          strobe_index += start + len + filter_roll - 1 + int'(DMin);
           if (strobe_index < 0 || strobe_index >= strobe_cycles.size()) begin
             npa_log::error($sformatf("shot %0d: the strobes of its record were not logged", shot));
             continue;

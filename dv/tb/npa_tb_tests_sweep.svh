@@ -277,7 +277,9 @@
     endfunction
 
     // 256-entry sweeps over every law of both banks, twice, with external
-    // triggers exactly T_PRF_MIN apart at the worst strobe phase.
+    // triggers exactly T_PRF_MIN apart at the worst strobe phase. Then a
+    // trigger one cycle before the last shot is done is an overrun, and the
+    // entry it would have used fires on the next trigger.
     task t_throughput();
       int start;
       int len;
@@ -287,18 +289,20 @@
       int shots;
       int late;
       longint first_trigger;
+      longint last_busy;
+      longint extra_trigger;
       longint gap;
       longint gap_min;
       longint gap_max;
       int bank[$];
       int entry[$];
-      start = int'(StartMin);
+      start = filter_roll;
       len = int'(RecLenMin);
       entries = nlaw;
       sweeps = 2;
       shots = entries * sweeps;
       prf = t_prf_min(start, len);
-      budget = 8 * longint'(nlaw) * (3 * nch + 16) + longint'(shots + 8) * prf + 100000;
+      budget = 8 * longint'(nlaw) * (3 * nch + 16) + longint'(shots + 12) * prf + 100000;
       start_block();
       clear_counters();
 
@@ -328,9 +332,27 @@
         trigger_train(first_trigger, prf, shots);
       join_none
       wait_fires(entries + 2, (entries + 4) * prf);
-      wr(RegCtrl, CtrlTrigExt | CtrlTrigOutEn | CtrlSingle, 4'hF, 0);
       wait_fires(shots, (entries + 4) * prf);
-      poll(RegStatus, StatusArmed | StatusState, 0, 2 * prf, "end of the second sweep");
+      rd_expect(RegCntOverrun, 0, 32'hFFFF_FFFF, "CNT_OVERRUN after two sweeps at T_PRF_MIN");
+
+      // ONE CYCLE EARLY
+      // The last shot is busy through the cycle NBEAM - 1 after the strobe of
+      // its last formed sample, whatever the strobe phase.
+      last_busy = fire_cycles[shots-1] + longint'(start + len + filter_roll + int'(DMin) - 1) * cps +
+          nbeam - 1;
+      pin_trigger(last_busy);
+      wait_cycles(int'(TSetup) + 2 * cps + 8);
+      if (fires_seen != shots) begin
+        npa_log::error($sformatf(
+                       "a trigger in the last busy cycle (%0d) of a shot fired a shot", last_busy));
+      end
+      rd_expect(RegCntOverrun, 1, 32'hFFFF_FFFF, "CNT_OVERRUN after a trigger one cycle early");
+      rd_expect(RegIrqStatus, 1 << IrqOverrun, 1 << IrqOverrun, "IRQ.OVERRUN");
+      extra_trigger = worst_trigger_at_or_after(edge_cycle() + 16);
+      pin_trigger(extra_trigger);
+      wait_fires(shots + 1, 200);
+      wr(RegCmd, CmdDisarm, 4'hF, 0);
+      poll(RegStatus, StatusArmed | StatusState, 0, 2 * prf, "end after the third sweep's first shot");
 
       // SHOT TIMES
       // With T_PRF_MIN a multiple of CPS every trigger has the worst phase,
@@ -340,7 +362,7 @@
       gap_max = 0;
       for (int i = 0; i < fires_seen; i++) begin
         longint trigger;
-        trigger = first_trigger + longint'(i) * prf;
+        trigger = (i < shots) ? first_trigger + longint'(i) * prf : extra_trigger;
         if (fire_cycles[i] != strobe_at_or_after(trigger + int'(TSetup) + 1)) begin
           late++;
           if (late <= 4) begin
@@ -357,7 +379,7 @@
           npa_log::error($sformatf(
                          "shot %0d used entry %0d, expected %0d", i, fire_entries[i], i % entries));
         end
-        if (i > 0) begin
+        if (i > 0 && i < shots) begin
           gap = fire_cycles[i] - fire_cycles[i-1];
           if (gap < gap_min) gap_min = gap;
           if (gap > gap_max) gap_max = gap;
@@ -365,20 +387,20 @@
         bank.push_back(law_bank(i % entries));
         entry.push_back(i % entries);
       end
-      if (fires_seen > 1) begin
+      if (fires_seen >= shots) begin
         npa_log::info($sformatf(
                       "%0d shots in %0d sweeps, measured PRF period %0.2f cycles (min %0d, max %0d), T_PRF_MIN %0d",
-                      fires_seen,
+                      shots,
                       sweeps,
-                      real'(fire_cycles[fires_seen-1] - fire_cycles[0]) / (fires_seen - 1),
+                      real'(fire_cycles[shots-1] - fire_cycles[0]) / (shots - 1),
                       gap_min,
                       gap_max,
                       prf
                       ));
       end
 
-      check_end(0, shots, 0, sweeps);
-      check_shot_records(shots, bank, entry);
+      check_end(1, shots + 1, 0, sweeps);
+      check_shot_records(shots + 1, bank, entry);
       if (rec_sb.truncated != 0 || rec_sb.lost_reported != 0 || rec_sb.aborted != 0) begin
         npa_log::error($sformatf(
                        "throughput run: %0d truncated, %0d lost and %0d aborted records, expected none",
@@ -410,7 +432,7 @@
       budget = 1500000;
       start_block();
       clear_counters();
-      start = 60;
+      start = filter_roll + 13;
       len = 64;
       entries_a = 6;
       entries_b = 4;
@@ -545,11 +567,11 @@
       int unsigned data;
       int bank[$];
       int entry[$];
-      start = int'(StartMin);
+      start = filter_roll;
       len = int'(RecLenMax);
       len_new = 256;
       entries = 3;
-      window = (start + len + int'(Roll) + int'(DMin)) * cps;
+      window = (start + len + filter_roll + int'(DMin)) * cps;
       budget = longint'(window) + 1000000;
       start_block();
       clear_counters();
@@ -699,7 +721,7 @@
       budget = 1000000;
       start_block();
       clear_counters();
-      start = int'(StartMin);
+      start = filter_roll;
       len   = int'(RecLenMin);
       prf   = t_prf_min(start, len);
       runs  = 16;
@@ -871,7 +893,7 @@
       budget = 1500000;
       start_block();
       clear_counters();
-      start = int'(StartMin);
+      start = filter_roll;
       len = int'(RecLenMin);
       entries = 6;
       prf = t_prf_min(start, len);
@@ -983,7 +1005,7 @@
       int bank[$];
       int entry[$];
       entries = (nlaw < 141) ? nlaw : 141;
-      start = 60;
+      start = filter_roll + 13;
       len = 80;
       prf = t_prf_min(start, len);
       budget = 8 * longint'(entries + nbeam) * (3 * nch + 16) + longint'(entries + 8) * prf + 100000;
@@ -1049,7 +1071,7 @@
       budget = 800000;
       start_block();
       clear_counters();
-      start = 60;
+      start = filter_roll + 13;
       len = 64;
       entries = 4;
       prf = t_prf_min(start, len);
@@ -1277,7 +1299,7 @@
       budget = 800000;
       start_block();
       clear_counters();
-      start = 60;
+      start = filter_roll + 13;
       len   = 64;
       prf   = round_up(t_prf_min(start, len), cps);
       a_tx  = 10;
@@ -1367,7 +1389,7 @@
       budget = 800000;
       start_block();
       clear_counters();
-      start = int'(StartMin);
+      start = filter_roll;
       len = int'(RecLenMin);
       prf = round_up(t_prf_min(start, len), cps);
       entries = 4;
@@ -1456,7 +1478,7 @@
       budget = 1000000;
       start_block();
       clear_counters();
-      start = int'(StartMin);
+      start = filter_roll;
       len = int'(RecLenMin);
       prf = t_prf_min(start, len);
       fit = int'(GateFifoDepth) / int'(GateBeats);
@@ -1485,7 +1507,7 @@
       // The gates see sample L-1 once the filters have taken R more samples.
       // The 200 cycles for the pipeline ahead of the gates are our allowance,
       // because the specification gives no figure for it.
-      if (cycle - last_sample > (int'(Roll) + 1) * cps + 200 + 256) begin
+      if (cycle - last_sample > (filter_roll + 1) * cps + 200 + 256) begin
         npa_log::error($sformatf(
                        "IRQ.SWEEP_END came %0d cycles after the last record sample, later than its dropped gate result could have been posted",
                        cycle - last_sample
@@ -1584,7 +1606,7 @@
       // STROBE TOO SOON DURING A SHOT
       // The shot sees only zero samples, so its records are zero whatever the
       // block makes of the extra strobe, and only length and framing matter.
-      start = 60;
+      start = filter_roll + 13;
       prf   = t_prf_min(start, len) + 40;
       write_settings(start, len, 1, 0, 0, norm_default, 8);
       commit_settings();
@@ -1611,7 +1633,7 @@
       adc_manual = 1'b0;
       adc_run = 1'b1;
       fire = fire_cycles[shots];
-      while (cycle < fire + (start + len + int'(Roll) + int'(DMin) + 8) * cps) @(posedge vif.clk);
+      while (cycle < fire + (start + len + filter_roll + int'(DMin) + 8) * cps) @(posedge vif.clk);
       adc_noise = saved_noise;
       foreach (saved_echo[key]) laws[key].echo_n = saved_echo[key];
       poll(RegStatus, StatusArmed | StatusState, 0, (entries + 2) * prf,
@@ -1632,7 +1654,7 @@
       for (int e = 0; e < entries; e++) begin
         t = worst_trigger_at_or_after(edge_cycle() + 40);
         fire = t + int'(TSetup) + cps;
-        last = fire + (start + len + int'(Roll) - 1 + int'(DMin)) * cps;
+        last = fire + (start + len + filter_roll - 1 + int'(DMin)) * cps;
         fork
           begin
             case (e)
@@ -1746,7 +1768,7 @@
       rd_expect(RegStatus, 0, 32'h0000_003F, {"STATUS after ", when});
       rd_expect(RegSweepActive, 0, 32'hFFFF_FFFF, {"SWEEP_ACTIVE after ", when});
       rd_expect(RegPrfPeriod, 0, 32'hFFFF_FFFF, {"PRF_PERIOD after ", when});
-      rd_expect(RegStartDelay, StartMin, 32'hFFFF_FFFF, {"START_DELAY after ", when});
+      rd_expect(RegStartDelay, filter_roll, 32'hFFFF_FFFF, {"START_DELAY after ", when});
       rd_expect(RegCntShots, 0, 32'hFFFF_FFFF, {"CNT_SHOTS after ", when});
       rd_expect(RegCntOverrun, 0, 32'hFFFF_FFFF, {"CNT_OVERRUN after ", when});
     endtask
@@ -1764,7 +1786,7 @@
       budget = 1200000;
       start_block();
       clear_counters();
-      start = 60;
+      start = filter_roll + 13;
       len = 256;
       entries = 3;
       prf = t_prf_min(start, len) + 40;
