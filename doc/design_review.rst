@@ -158,21 +158,84 @@ Found by measurement
        the sample rate, so the envelope ripples at twice the carrier and the
        three-point fit lands up to 1.46 samples off. No 31-tap coefficient set
        brings it below 0.35 sample.
-     - None yet. A longer Hilbert FIR (63 taps, 16 coefficients) measured
-       0.04 sample in a floating-point estimate, and it lengthens the roll R.
-       Listed as a known issue.
-     - t_weak_echo and t_tcg_steep pass at their carrier; the 5 MHz case is
-       measured by the SciPy check and reported only
+     - The Hilbert FIR keeps a constant length in time (DR11): 63 taps at
+       96 MSPS, within 1% from 3 MHz to 0.45 of the sample rate.
+     - scipy-test (5 MHz envelope), scene-test
    * - M2
      - medium
      - The aperture grows inside an echo, so the beam gain ramps across the
        pulse and skews the envelope like a TCG slope. One point reflector of
        ten in the scenes is 0.131 sample late.
-     - None yet. Listed as a known issue.
-     - scene-test
+     - A growth start per law and an aperture-gain stage that divides by the
+       weight sum (DR13, DR14).
+     - scene-test, t_aperture_gain, t_growth_start
 
 Checked and found sound by the reviewers: the read lag behind the last row
 write, parity banking across the buffer wrap, one knot read per beam slot, the
 setup fetch within T_SETUP, 512 of 2,048 FIFO entries used in a 2,048-cycle
 stall, gate posting within 256 cycles, and one multiply or one wide adder level
 per stage at 384 MHz.
+
+Review of the changes after the first build
+-------------------------------------------
+
+The fixes for M1 and M2 change the architecture, so they were reviewed the same
+way before design work. The reviewer had the requirements, the plan and the
+specification, and worked the cases with small floating-point models of the
+specified chain (Gaussian 5 MHz echoes, random carrier phase and sub-sample
+position), not with the project's model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR11
+     - high
+     - A 63-tap Hilbert FIR at 192 MSPS is as short in time as 31 taps at
+       96 MSPS. A 5 MHz echo then lies below the filter's band edge, and fits
+       err by up to 2.7 samples.
+     - The Hilbert FIR has 64 / CLK_PER_SAMPLE coefficients rounded up to a
+       power of two (31, 63 or 127 taps), and its default table is flat
+       within 1% from 3 MHz. R and START_MIN follow.
+     - scipy-test at every CLK_PER_SAMPLE, scene-test at the 16-channel
+       corner beside the default build
+   * - DR12
+     - high
+     - The fit through c-1, c and c+1 sees almost no curvature on an envelope
+       14 samples wide. With ADC quantization alone, a reflector at -32 dBFS
+       per element on 64 elements lands past 1/8 sample in a third of cases.
+     - The fit runs through c-k, c and c+k, with k of 1, 2, 4 or 8 in the
+       settings (4 after reset, 8 advised at 192 and 128 MSPS).
+     - t_fit_span, scene echo_levels (figure at each level)
+   * - DR13
+     - medium-high
+     - A reciprocal of the weight sum from a 7-bit table has a relative error
+       of 3.9e-3. Its stepped gain moves the fit by about a hundred times the
+       gain step across the span, and a fifth of the reflectors at F-number 1
+       miss 1/8 sample.
+     - abs(W r(W) - 1) is at most 2^-14 for every W, from 128 table entries and
+       linear interpolation.
+     - unit-norm (every W against exact arithmetic), scene-test with
+       normalization on and scene-test-nonorm
+   * - DR14
+     - medium
+     - A normalize step inside npa_sum breaks the rule that a beam sample is
+       the apodized sum of the active channels.
+     - The beam sample stays the apodized sum. npa_sum passes the weight sum
+       beside it, and the aperture-gain stage at the head of npa_post applies
+       the reciprocal when the law's NORM bit is set.
+     - model-test (beam sample against the apodized sum with NORM set),
+       t_aperture_gain
+
+The reviewer also worked through and found sound: R = 63 and START_MIN = 63 at
+the default build, T_PRF_MIN of 860 cycles for S = 63 and L = 64, gate posting
+and the record tails with the longer chain, T_DRAIN, both FIFOs against a
+2,048-cycle stall, DLY_DEPTH 256, the weight-sum tree (W fits 17 bits, a zero
+sum and a one-element aperture come out right) and the growth start. Left open
+by the review: the near-surface skew from the focusing curvature, up to half a
+sample at 10 mm with 16 elements at 192 MSPS.

@@ -16,14 +16,49 @@ npa_seq    trigger select and PRF timer, overruns, shot state machine, setup
 npa_tx     fire strobes with per-channel delay and programmable width
 npa_chan   DC removal, gain trim, overrange capture, row packing, banked delay
            RAM, four-tap window read, wall sample counter
-npa_dgen   per beam and lane knot segments, clamp, aperture and taper, tap
-           address, phase, zero mask and effective weight
-npa_sum    per lane cubic interpolator and weight multiply, adder tree,
-           normalize
-npa_post   FIR, Hilbert FIR, magnitude, TCG, output, decimation, beat packing,
-           output FIFO with closing-beat slots, record stream
-npa_gate   four gates per beam, peak fit, crossing, gate A maxima, gate FIFO,
-           gate stream, end of sweep
+npa_dgen   per beam and lane knot segments with a two-cycle accumulate, clamp,
+           aperture with growth start and taper, tap address, phase, zero
+           mask, effective weight, normalize bit of the tag
+npa_sum    per lane cubic interpolator and weight multiply, adder tree with
+           the ``NORM_SHIFT`` scaling, weight-sum tree
+npa_post   aperture gain, FIR, Hilbert FIR, magnitude, TCG, output,
+           decimation, beat packing, output FIFO with closing-beat slots,
+           record stream
+npa_gate   four gates per beam, sample history for the fit span, peak fit,
+           crossing, gate A maxima, result formatter, gate FIFO, gate stream,
+           end of sweep
+========== ==================================================================
+
+Modules
+-------
+
+Each unit is its top module and the modules below it. Packages and the
+library wrappers in ``rtl/lib`` are shared.
+
+========== ==================================================================
+Unit       Files
+========== ==================================================================
+npa_regs   ``npa_regs``, ``npa_regs_axi`` (AXI4-Lite front end),
+           ``npa_regs_shadow`` (shadow and active settings, commit),
+           ``npa_regs_events`` (errors, overrange bits, interrupt status,
+           counters), ``npa_lawmem``, ``npa_regs_pkg`` (register selects)
+npa_seq    ``npa_seq`` (shot state machine), ``npa_seq_trig`` (trigger
+           sources, PRF timer, trigger out), ``npa_seq_fetch`` (setup fetch
+           and broadcast), ``npa_seq_slot`` (slot issue, markers, shot
+           overrange flag)
+npa_tx     ``npa_tx``
+npa_chan   ``npa_chan``, ``npa_chan_lane``
+npa_dgen   ``npa_dgen``, ``npa_dgen_lane``
+npa_sum    ``npa_sum``, ``npa_sum_lane``, ``npa_adder_tree``,
+           ``npa_interp_pkg``
+npa_post   ``npa_post``, ``npa_post_norm`` (aperture gain), ``npa_post_fir``,
+           ``npa_post_hilbert``, ``npa_isqrt``, ``npa_post_tcg``,
+           ``npa_post_out``, ``npa_hilbert_pkg``, ``npa_recip_pkg``
+npa_gate   ``npa_gate``, ``npa_gate_unit`` (one beam), ``npa_gate_format``
+           (dividers, fields, gate FIFO, stream), ``npa_gate_div``,
+           ``npa_gate_pkg``
+shared     ``npa_pkg``, ``npa_ram_1r1w``, ``npa_ram_1rw``, ``npa_fifo``,
+           ``npa_sync``, ``npa_reset_sync``
 ========== ==================================================================
 
 Datapath per beam slot
@@ -34,7 +69,8 @@ cycles after the strobe, beam b in cycle t_W + 1 + b, all for the same record
 sample n. Every later unit takes one slot per cycle, so the datapath is busy
 ``NBEAM`` of every ``CPS`` cycles and never stalls. A slot carries a
 ``slot_tag_t``. Markers (``SlotAbort``, ``SlotSweepEnd``) are slots without data
-that travel the same pipeline, in order with data slots.
+that travel the same pipeline, in order with data slots. The record sample
+range is -R to L + R - 1, with R = ``roll(CLK_PER_SAMPLE)``.
 
 Signals between units
 ---------------------
@@ -82,24 +118,26 @@ Window read (dgen to chan, chan to sum)
 
 Delay generator output (dgen to sum)
   ``dg_valid``, ``dg_tag``, ``dg_phase`` and ``dg_weight`` come in the same cycle
-  as ``rd_valid``, for every slot and marker. ``npa_sum`` delays them by
-  ``ChanRdLat`` to meet the window. On the last slot of a beam's record,
-  ``dg_tag.clamp`` carries the record's clamp flag. ``dgen`` issues
-  ``rd_valid`` between 1 and 8 cycles after the slot.
+  as ``rd_valid``, 5 cycles after the slot, for every slot and marker.
+  ``npa_sum`` delays phases and weights by ``ChanRdLat`` to meet the window.
+  On the last slot of a beam's record, ``dg_tag.clamp`` carries the record's
+  clamp flag. ``dg_tag.norm`` is the normalize bit of the beam's receive law
+  on data slots and clear on markers.
 
 Beam samples (sum to post)
-  One ``beam_valid`` per slot and marker, in order, with the tag and the 22-bit
-  beam sample, 8 + ceil(log2 ``NCH``) cycles after ``dg_valid``. The delay
-  generator adds 5 cycles from the slot.
+  One ``beam_valid`` per slot and marker, in order, with the tag, the 22-bit
+  beam sample and the 17-bit weight sum ``beam_wsum``, 8 + ceil(log2 ``NCH``)
+  cycles after ``dg_valid``. Markers carry a zero sample and a zero weight sum.
 
 Envelope items (post to gate)
   Per record: a start item (``first``, n = -R), items for n = 0 to L-1 with E
   and U, and an end item (``last``) with the record's flags in the tag and
-  ``env_trunc``. An abort marker follows the closing of the aborted shot's
-  records. A sweep-end marker is forwarded as it came. The gate pops its
-  descriptor after the end item of beam ``NBEAM`` - 1 or on an abort marker.
-  Records closed by an abort get no end item. The abort marker closes them
-  at the gates.
+  ``env_trunc``. An item leaves ``npa_post`` a fixed time after the beam
+  sample of its chain input entered it (see Echo processing). An abort marker
+  follows the closing of the aborted shot's records. A sweep-end marker is
+  forwarded as it came. The gate pops its descriptor after the end item of
+  beam ``NBEAM`` - 1 or on an abort marker. Records closed by an abort get no
+  end item. The abort marker closes them at the gates.
 
 Idle (post, gate to regs)
   ``idle`` is high when the unit holds no descriptor, no record in flight and
@@ -120,3 +158,146 @@ w >> 2 goes to bank r mod 2 at address (r >> 1) mod (``DLY_DEPTH`` / 8). Taps
 below position zero read zero through the mask. With D_MIN = 8 the newest tap
 (W - 7) was written at least four strobes before its read, and with the guard
 G = 32 the oldest tap is overwritten at least 22 strobes after its read.
+
+Delay generator
+---------------
+
+``npa_dgen`` runs the shared stages of each slot and hands the per-lane work to
+``NCH`` copies of ``npa_dgen_lane``.
+
+=====  ==============================================================
+Stage  Work
+=====  ==============================================================
+0      slot decode, knot load and fetch, depth max(n - n_g, 0)
+1      growth partial products, tap base, wall address base
+2      sum of the partial products, half-width h(n) (lanes accumulate)
+3      round and clamp of the delay, taper (lanes)
+4      tap address, zero mask, phase and weight (lanes)
+=====  ==============================================================
+
+Growth start. The depth n - n_g is formed at slot decode and limited at
+zero. The growth is a product rather than an accumulator, because n_g can lie
+up to 65,536 samples before the first slot and an accumulator would need that
+product as its start value. Stage 1 forms the 17-bit depth times the low and
+the high ten bits of the 20-bit growth as two partial products, and stage 2
+adds them and shifts by 16. The minimum with h_max is a compare of the growth
+against h_max - h0 (held per beam from the fire) beside the add of h0, so the
+stage keeps one adder level.
+
+Split accumulate. The delay update d += s (56 bits) and the slope update
+s += c (41 bits) are split at bit 22.
+
+- In the slot's accumulate cycle the lane adds the low 22 bits of both,
+  writes the low halves back and registers both carries with the upper bits
+  of d, s and c.
+- In the next cycle the high halves are added with the carries and written to
+  the beam's high accumulators, selected by a one-hot copy (``high_sel_q``).
+- The split is exact because a beam's next slot comes at least ``CPS`` cycles
+  later, and ``CPS`` is at least 2. Only a strobe that comes early (ERR.STROBE)
+  can break this, and the specification leaves that record's content open.
+- The rounding stage takes d >>> 26 of the slot from a register loaded in the
+  accumulate cycle, so no latency changed.
+
+Each lane keeps its own one-hot copies of the accumulate selects with the
+``keep`` attribute, because one shared copy fanned out to some ten thousand
+mux inputs (see ``synthesis.rst``).
+
+Sum
+---
+
+The weight-sum tree is a second ``npa_adder_tree`` of ``NCH`` inputs that
+starts in the cycle the weights arrive from ``npa_dgen``, two cycles before the
+window. Its 17-bit result waits in a short delay line (7 stages) to meet the
+beam sample, which is cheaper than delaying ``NCH`` weights. The beam sample
+itself is unchanged: the apodized sum, rounded and saturated with the
+``NORM_SHIFT`` scaling.
+
+Echo processing
+---------------
+
+``npa_post`` registers the beam sample and its weight sum, then runs the chain
+below. Every stage takes one item per cycle with a fixed latency. The
+latencies are from ``beam_valid`` at the input of ``npa_post`` to the envelope
+item at its output.
+
+========================  ====================  =============================
+Stage                     Module                Cycles
+========================  ====================  =============================
+input register            ``npa_post``          1
+aperture gain             ``npa_post_norm``     6
+FIR                       ``npa_post_fir``      11
+Hilbert FIR               ``npa_post_hilbert``  5 + log2 N_H (9 at N_H = 16)
+magnitude squared         ``npa_post``          4
+square root               ``npa_isqrt``         22
+TCG                       ``npa_post_tcg``      7
+envelope item             ``npa_post_out``      2
+beam sample to envelope   ``npa_post``          62 at ``CPS`` 4 to 7
+========================  ====================  =============================
+
+Aperture gain. ``npa_post_norm`` has six stages: leading one of W, table read
+with the interpolation product, reciprocal, product with the sample, shift,
+and round, saturate and select. The steps T[j] - T[j+1] of the reciprocal
+table are constants, so the interpolation multiply needs no subtract ahead of
+it. The shift keeps one bit below the result, so the left shift of s = -1 and
+the rounding of s > 0 share one path. With the tag's ``norm`` bit clear the
+sample passes unchanged, and with W = 0 it becomes zero, both with the same
+latency.
+
+Hilbert FIR. The filter keeps its length in time, so its size follows
+``CPS``. The delay line holds (4 N_H - 2) ``NBEAM`` + 1 samples, and the
+in-phase output is its centre tap.
+
+======== ===== ====== ============== =========================== ====
+``CPS``  N_H   Taps   Hilbert stage  Beam sample to envelope     R
+======== ===== ====== ============== =========================== ====
+2, 3     32    127    10             63                          95
+4 to 7   16    63     9              62                          63
+8        8     31     8              61                          47
+======== ===== ====== ============== =========================== ====
+
+Multipliers. The echo processing has 92 multipliers at the default build, 108
+at ``CPS`` 2 and 3, and 84 at ``CPS`` 8. The budget of about 50 in the design
+review (``design_review.rst``, R2) was set before the FIR gained its 32
+antisymmetric coefficients and the Hilbert FIR its constant length in time.
+
+================  ===========  ===============================================
+Stage             Multipliers  Size
+================  ===========  ===============================================
+aperture gain     2            9 by 9 (interpolation), 22 by 18 (sample)
+FIR               64           23 by 16, on 32 pair sums and 32 differences
+Hilbert FIR       N_H          23 by 16
+magnitude         6            11 by 11, three partial products per square
+TCG               4            22 by 10 and 22 by 11, two halves of the gain
+================  ===========  ===============================================
+
+The rest of the block has 5 per lane in ``npa_sum`` (four taps of 16 by 16 and
+a 19 by 11 weight multiply), one per lane in ``npa_chan`` (17 by 17 gain trim)
+and one per lane in ``npa_dgen`` (10 by 11 taper weight), with two 17 by 10
+partial products of the growth shared by all lanes. That is 450 at
+``NCH`` = 64.
+
+Gates
+-----
+
+Each beam has one ``npa_gate_unit``. It runs the four gates, the fit centre
+search and the gate A maxima on the items of its beam, and copies the
+outcome into a result buffer on the end item or the abort marker.
+``npa_gate_format`` then takes the buffered results in order, one beam at a
+time.
+
+Fit span. The span k = 2^``FIT_SPAN`` is latched from ``fit_span_log2_i`` on
+the start item, so a record keeps one span. Each unit keeps a history of the
+last nine ungained envelope samples (the widest span plus one), whatever k
+is. When U has a local maximum at c = n - 1, U[c-k] is read from the history
+at once. U[c+k] arrives k samples later, and the candidate of each gate
+watches for it until then. A candidate whose U[c+k] has not arrived when the
+record closes gets the fit-valid bit clear.
+
+Posting. The formatter takes about 22 cycles per result: selection, three
+cycles to prepare the fit and crossing operands, seven steps of the
+shift-subtract dividers, a final cycle and eight beats into the gate FIFO. The
+worst case is the last beam of a shot at ``NBEAM`` = ``CPS`` = 8 with k = 8,
+whose result is posted 171 cycles after its last record sample reaches the
+gates. At the default build ``t_gate_latency`` measures 164 cycles from the
+strobe of chain input L + R - 1, which includes the pipeline ahead of the
+gates. The specification's bound is 256 cycles.

@@ -45,38 +45,54 @@ measured by ``make synth``, the second by ``make synth DLY_DEPTH=512``.
 ====================================  ===============  ===============
 Figure                                DLY_DEPTH 1024   DLY_DEPTH 512
 ====================================  ===============  ===============
-Cells                                 757,706          758,679
-Flops                                 144,084          143,959
-Cell area (um2)                       537,679          531,895
+Cells                                 779,517          773,753
+Flops                                 153,330          153,192
+Cell area (um2)                       542,366          535,782
 fakeregfile_128x64                    164              36
 fakeregfile_64x64                     0                128
 fakeram7_256x256                      128              128
 fakeram7_128x64                       80               80
 fakeram7_256x32                       2                2
 Macros in all                         374              374
-Worst setup slack, estimate (ps)      +2.8             +23.6
-Worst setup slack, unbuffered (ps)    -273.3           -255.2
+Worst setup slack, estimate (ps)      +19.1            +0.7
+Worst setup slack, unbuffered (ps)    -287.4           -259.8
 ====================================  ===============  ===============
 
 The macros by RAM are the same in both builds but for the delay RAM.
 
-====================================  ==================  ======  =============================
-RAM                                   Macro               Count   Use
-====================================  ==================  ======  =============================
-``u_chan`` lane ``g_bank[*].u_ram``   fakeregfile_128x64  128     delay RAM, DLY_DEPTH 1024
-``u_chan`` lane ``g_bank[*].u_ram``   fakeregfile_64x64   128     delay RAM, DLY_DEPTH 512
-``u_post.u_out.u_fifo``               fakeregfile_128x64  32      output FIFO
-``u_gate.u_gate_fifo``                fakeregfile_128x64  4       gate FIFO
-``u_regs.u_lawmem`` ``u_knot_ram``    fakeram7_256x256    128     knots, 64 per bank
-``u_regs.u_lawmem`` ``u_txap_ram``    fakeram7_128x64     64      transmit and apodization
-``u_regs.u_lawmem`` ``u_hdr_ram``     fakeram7_128x64     16      law headers
-``u_regs.u_lawmem`` ``u_seq_ram``     fakeram7_256x32     2       sequence tables
-====================================  ==================  ======  =============================
+======================================  ==================  ======  =============================
+RAM                                     Macro               Count   Use
+======================================  ==================  ======  =============================
+``u_chan`` lane ``g_bank[*].u_ram``     fakeregfile_128x64  128     delay RAM, DLY_DEPTH 1024
+``u_chan`` lane ``g_bank[*].u_ram``     fakeregfile_64x64   128     delay RAM, DLY_DEPTH 512
+``u_post.u_out.u_fifo``                 fakeregfile_128x64  32      output FIFO
+``u_gate.u_format.u_gate_fifo``         fakeregfile_128x64  4       gate FIFO
+``u_regs.u_lawmem`` ``u_knot_ram``      fakeram7_256x256    128     knots, 64 per bank
+``u_regs.u_lawmem`` ``u_txap_ram``      fakeram7_128x64     64      transmit and apodization
+``u_regs.u_lawmem`` ``u_hdr_ram``       fakeram7_128x64     16      law headers
+``u_regs.u_lawmem`` ``u_seq_ram``       fakeram7_256x32     2       sequence tables
+======================================  ==================  ======  =============================
 
 Every lane keeps its delay RAM in two macros, one per parity bank, at both
-depths. No delay RAM is built from flops. The flop count moves by 125 between
+depths. No delay RAM is built from flops. The flop count moves by 138 between
 the two builds, where delay RAMs in flops would add about half a million at
 ``DLY_DEPTH`` 512.
+
+Against the run before the aperture gain, the longer Hilbert FIR and the split
+accumulate (757,706 cells and 144,084 flops), the default build gained 21,811
+cells and 9,246 flops but only 0.9% of cell area. Most of the new flops sit in
+three places:
+
+- the Hilbert delay line, which holds 249 samples of 22 bits at ``NBEAM`` 4
+  instead of 121 (2,816 flops),
+- the split accumulate of the 64 delay generator lanes, at 32 flops per lane
+  (2,048),
+- the weight-sum tree and its delay line in ``npa_sum``, and the aperture-gain
+  stage at the head of ``npa_post``.
+
+A run takes about 2.5 minutes of CPU and 2.7 GB. On 8 shared cores it took
+about 4.5 minutes of wall time with both builds side by side, and 2.5 minutes
+alone.
 
 Timing
 ------
@@ -91,37 +107,47 @@ Synthesis gives two slack figures, and we judge the clock by the first.
   with the high fan-out nets left to layout unbuffered. It ranks paths by
   module in ``endpoints.rpt`` and does not decide whether the clock is met.
 
-The latest paths by the estimate of the default build all lie inside one
-delay generator lane.
+No path has negative slack by the estimate in either build. The latest paths
+of both builds are the DC estimate update of the channel lanes, where
+``mul_dc_shift_q`` in ``npa_chan`` selects the arithmetic shift of the
+difference in all 64 lanes ahead of the 32-bit accumulate.
 
-==============================================  =========================================  ==========
-Start                                           End                                        Slack (ps)
-==============================================  =========================================  ==========
-``u_dgen.g_lane[19].u_lane.hold_sel_q[1]``      ``u_dgen.g_lane[19].u_lane.slope_q[3]``     +2.8
-``u_dgen.g_lane[19].u_lane.hold_sel_q[1]``      ``u_dgen.g_lane[19].u_lane.slope_q[2]``     +8.3
-``u_dgen.g_lane[19].u_lane.hold_sel_q[1]``      ``u_dgen.g_lane[19].u_lane.slope_q[1]``     +8.4
-==============================================  =========================================  ==========
+============================================  ===========================================  ==========
+Start                                         End                                          Slack (ps)
+============================================  ===========================================  ==========
+``u_chan.mul_dc_shift_q[3]``                  ``u_chan.g_lane[19].u_lane.dc_q[31]``        +19.1
+``u_chan.mul_dc_shift_q[1]``                  ``u_chan.g_lane[41].u_lane.dc_q[31]``        +21.6
+``u_chan.mul_dc_shift_q[1]``                  ``u_chan.g_lane[41].u_lane.dc_q[29]``        +23.0
+``u_chan.mul_dc_shift_q[2]`` (DLY_DEPTH 512)  ``u_chan.g_lane[57].u_lane.dc_q[31]``        +0.7
+============================================  ===========================================  ==========
 
 The worst unbuffered endpoint of each module, default build:
 
-===========================  ======================================  ==========
-Module (instance)            Start                                   Slack (ps)
-===========================  ======================================  ==========
-npa_post_fir (``u_fir``)     ``u_regs.fir_b_active_q``               -273.3
-npa_post_hilbert             ``u_regs.hilbert_active_q``             -270.7
-npa_post_tcg                 ``u_post.u_tcg.gain_q``                 -257.4
-npa_dgen_lane                ``slope_sel_q``                         -222.2
-npa_chan_lane                ``u_regs.gain_active_q``                -148.1
-npa_sum_lane                 ``coef_q``                              -128.9
-law memory knot RAM address  ``u_regs.sweep_active_q``               -39.0
-===========================  ======================================  ==========
+============================  ======================================  ==========
+Module (instance)             Start                                   Slack (ps)
+============================  ======================================  ==========
+npa_post_fir (``u_fir``)      ``u_regs.u_shadow.fir_b_active_q``      -287.4
+npa_post_norm (``u_norm``)    ``u_post.u_norm.recip_c_q``             -282.1
+npa_post_hilbert              ``u_regs.u_shadow.hilbert_active_q``    -259.7
+npa_sum_lane                  ``coef_q``                              -126.1
+npa_post_tcg                  ``u_post.u_tcg.gain_q``                 -117.5
+npa_chan_lane                 ``gain_q``                              -62.8
+npa_post magnitude            ``u_post.i_square_q``                   +2.9
+law memory knot RAM address   ``u_regs.sweep_active_q``               +28.7
+npa_dgen_lane                 ``slope_top_q``                         +93.0
+============================  ======================================  ==========
 
-Most of these start at a coefficient or gain register that drives a
-multiplier's recoding logic through a net of 20 to 30 loads, which the
-estimate counts as buffered. With the period in ``syn/npa.sdc`` set to
-2,450 ps, ``make synth`` still closes the default build by the estimate
-(+18 ps, again in a delay generator lane), so the block has about 6% in hand at
-synthesis.
+Most of the negative figures start at a coefficient, gain or reciprocal
+register that drives a multiplier's recoding logic through a net of 20 to 30
+loads, which the estimate counts as buffered. The same list at
+``DLY_DEPTH`` 512 has the same modules within about 150 ps, because the
+unbuffered figure follows the choices that synthesis made for area.
+
+We measured the margin with a copy of ``syn/npa.sdc`` at a shorter period,
+given to ``make synth`` as ``SYNTH_SDC``. At 2,450 ps the default build still
+closes by the estimate (+33.9 ps, in the gain trim multiply of a channel lane).
+At 2,300 ps it misses by 186 ps, in the DC estimate update above, so the block
+has between 6% and 11% in hand at synthesis.
 
 Changes for timing
 ------------------
@@ -143,13 +169,27 @@ about 290 ps before the 56-bit accumulate add.
 - The change costs 13 flops per lane (831 in all, net of ``st2_load_q``) and
   brought the estimate from -74 ps to +2.8 ps.
 
+That left the delay generator lane as the latest path of the block, from the
+select copies through the accumulate adds into the slope accumulators. The
+accumulate is now split at bit 22 over two cycles (see
+``microarchitecture.rst``), and the growth product of the aperture is formed as
+two partial products in stage 1 and summed in stage 2. The lane's worst
+unbuffered endpoint went from -222 ps to +93 ps, and the lane no longer
+appears among the latest paths by the estimate.
+
 Known issues
 ------------
 
-- The unbuffered slack is negative in the post filters, TCG, gain trim and
-  interpolator (table above). Layout has to buffer those coefficient nets. If
-  the routed block misses there, the next step is a local register copy of the
-  active coefficients in each of those units, which does not change their
-  latency because the coefficients change only at a commit.
-- ``npa_gate`` is still being written, and the figures hold its RTL at the time
-  of the run.
+- The unbuffered slack is negative in the post filters, the aperture gain,
+  TCG, gain trim and interpolator (table above). Layout has to buffer those
+  nets. If the routed block misses there, the next step is a local register
+  copy of the active coefficients in each of those units, which does not
+  change their latency because the coefficients change only at a commit. In
+  the aperture gain the reciprocal changes every sample, so there the step is
+  to split the 22 by 18 product into two partial products, as TCG does.
+- The DC estimate update is the latest path by the estimate and sets the
+  margin. Its shift select reaches all 64 lanes through a buffer tree of about
+  250 ps. Each lane could register its own copy of the select from
+  ``dc_shift_q`` instead, which removes that tree and keeps the estimate
+  written two cycles after the strobe. The update can't take a third cycle,
+  because at ``CLK_PER_SAMPLE`` 2 the next strobe's subtract needs it.
