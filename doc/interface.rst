@@ -191,7 +191,7 @@ flag of that beam's record (closing beat and gate result). The clamp applies to
 every channel, whether or not it is in the aperture.
 
 Field widths. Any real segment d(m) = D + s*m + c*m(m-1)/2 with 0 <= D <= DLY_MAX,
-|s + c*m| <= 1 and |c| < 2^-7 over m = 0 .. 16,383 can be held within 1/32
+abs(s + c*m) <= 1 and abs(c) < 2^-7 over m = 0 .. 16,383 can be held within 1/32
 sample by the knot word. Round c to the 2^-31 grid (error at most 2^-32). The
 residual quadratic has a leading coefficient of at most 2^-33 and its best
 straight-line fit over 16,384 samples is within 2^-33 * 2^28 / 8 = 2^-8 sample.
@@ -215,10 +215,11 @@ sample n the half-width in 1/16 element is
 
 where n_g is the signed growth start of the law in record samples. The aperture
 starts to grow at depth zero, the echo of the array origin, which lies at
-n_g = -S for a contact probe and later behind a wedge. n_g = 0 starts the growth
-at the first record sample.
+n_g = t0 + C - S, where t0 is the transmit time to the origin and C the common
+receive delay of the law. That is a little after -S for a contact probe and
+later behind a wedge. n_g = 0 starts the growth at the first record sample.
 
-For channel i, with distance e_i = |16 i - c_a| in 1/16 element, the taper is
+For channel i, with distance e_i = abs(16 i - c_a) in 1/16 element, the taper is
 
    tau_i = 1024 if e_i <= h(n), otherwise max(0, 1024 - (e_i - h(n)) * 2^(6 - T))
 
@@ -287,7 +288,7 @@ sample x is 0. Otherwise let e = floor(log2 W) and m = W * 2^(16 - e), so that
    x[n] = sat22(P * 2^(-s))                  if s <= 0
    x[n] = sat22((P + 2^(s-1)) >>> s)         if s > 0
 
-so that |m r / 2^32 - 1| is at most 2^-14 for every W (3.2e-5 at worst). With the
+so that abs(m r / 2^32 - 1) is at most 2^-14 for every W (3.2e-5 at worst). With the
 NORM bit clear, x[n] = b[n]. The filters below take x where they say b. The
 stage keeps b as the beam sample of the correctness rules, so only the record
 and gate outputs change with NORM.
@@ -371,12 +372,30 @@ Accuracy against a floating-point reference
 We compare the chain with ``scipy.signal.correlate`` of b[n] with the
 programmed 64-tap response, and the magnitude of ``scipy.signal.hilbert`` of
 that result, in double precision, over the record less 64 samples at either
-end. The RF output differs by at most 0.35 LSB RMS of the 16-bit output. With
-the reset Hilbert coefficients the envelope error is at least 55 dB below the
-envelope peak (RMS) for Gaussian echoes of 8 to 16 MHz at 96 MSPS with sigma 4
-to 8 samples, and at least 36 dB below for a 2 to 8 MHz chirp of 64 samples
-after its matched filter. Below about 8 MHz the 31-tap Hilbert FIR is too short
-for an accurate envelope, which is listed as a known issue.
+end, with NORM clear. The default Hilbert tables are checked on their own with
+``scipy.signal.freqz``. ``make scipy-test`` runs both checks, three noise seeds
+per case, and fails when a limit below is missed.
+
+============================================================== ============ ================
+Case                                                           Limit        Measured (worst)
+============================================================== ============ ================
+Hilbert magnitude, N_H 32 (``CPS`` 2 and 3)                    within 1%    0.08%
+Hilbert magnitude, N_H 16 (``CPS`` 4 to 7)                     within 1%    0.07%
+Hilbert magnitude, N_H 8 (``CPS`` 8)                           within 1%    0.27%
+RF output, every case                                          0.35 LSB RMS 0.30 LSB RMS
+Envelope, 2 to 8 MHz chirp after its matched filter, 96 MSPS   -36 dB       -52.5 dB
+Envelope, echoes of 8 to 16 MHz, sigma 4 to 8 samples, 96 MSPS -55 dB       -78.3 dB
+Envelope, 6 to 14 MHz band-pass FIR, 96 MSPS                   -55 dB       -75.8 dB
+Envelope, 5 MHz echo of 50% bandwidth, 96 MSPS                 -60 dB       -71.1 dB
+Envelope, the same echo at 192 MSPS                            -60 dB       -71.7 dB
+Envelope, the same echo at 48 MSPS                             -60 dB       -65.2 dB
+============================================================== ============ ================
+
+The Hilbert magnitude is checked from 3 MHz to 0.45 of the sample rate. The
+chirp is 64 samples long, and the 5 MHz echo has a sigma of 14.4 samples at
+96 MSPS. RF errors are in LSB of the 16-bit output, and envelope errors are RMS, in dB
+below the envelope peak. The largest single envelope error is 9 to 10 dB above
+the RMS figure.
 
 Gates
 -----
@@ -398,7 +417,8 @@ The peak amplitude is amp16(E[p]).
 
 Time of flight. The peak position comes from a three-point fit on U through
 c - k, c and c + k, around a centre c chosen from p. The span k is 2^``FIT_SPAN``
-(1, 2, 4 or 8, 4 after reset). A local maximum of U is a sample i with
+(1, 2, 4 or 8, 4 after reset). At ``CPS`` 2 and 3 an echo spans twice as many
+samples, and firmware sets a span of 8. A local maximum of U is a sample i with
 1 <= i <= L-2 and U[i-1] <= U[i] > U[i+1].
 
 * If p >= 1 and U[p] < U[p-1] (U is already falling), c is the latest local
@@ -410,10 +430,11 @@ exists but c - k < 0, c + k > L - 1, U[c-k] > U[c] or U[c+k] > U[c], the
 position is 16 c and the fit-valid bit is clear. Otherwise, with a = U[c-k],
 b = U[c], e = U[c+k] and den = 2 (2b - a - e),
 
-   q = floor((32 k |e - a| + den) / (2 den)),   position = 16 c + sign(e - a) q
+   q = floor((32 k abs(e - a) + den) / (2 den)),   position = 16 c + sign(e - a) q
 
-in 1/16 sample, with the fit-valid bit set. q lies in 0..8k. With k = 1 the
-span conditions always hold, because U[c-1] <= U[c] > U[c+1].
+in 1/16 sample, with the fit-valid bit set. q lies in 0..8k. When a = b = e,
+den is zero, q is 0 and the fit-valid bit is set. With k = 1 the span
+conditions always hold, because U[c-1] <= U[c] > U[c+1].
 
 First crossing. The crossing sample is the first n of the window with
 E[n] >= 64 T. If it is the first sample of the window the crossing is 16 n.
@@ -436,7 +457,8 @@ Record stream
 -------------
 
 Each record is a run of data beats followed by one closing beat with ``tlast``
-set. Data beat j carries output samples 4j to 4j + 3 at bits 15:0, 31:16, 47:32
+set. On both streams ``tlast`` is low whenever ``tvalid`` is low, and ``tdata``
+and ``tuser`` are not specified then. Data beat j carries output samples 4j to 4j + 3 at bits 15:0, 31:16, 47:32
 and 63:48. The last data beat is zero padded. A record has ceil(K / 4) data
 beats. The beats of the records of one shot interleave, and ``tuser`` tells them
 apart.
@@ -542,12 +564,11 @@ setup. A trigger that arrives while a swap is pending at a boundary is held and
 fires once the swap has applied, so a swap and a trigger in the same cycle
 apply the swap first.
 
-Channel settings (``DC_SHIFT`` and the gain trims) act on every strobe, so a
-commit that changes them while strobes run takes effect on a strobe that the
-specification does not fix. Firmware commits them before the ADC runs, or
-accepts a short settling of the DC estimate.
+Channel settings (``DC_SHIFT`` and the gain trims) act on every strobe, armed
+or not. The first strobe that uses committed values is given under
+`Registers`_.
 
-Commit. Settings in the shadow range (start delay to pulse width, FIR, Hilbert,
+Commit. Settings in the shadow range (start delay to fit span, FIR, Hilbert,
 TCG and gain trims) are written to a shadow copy and read back from it.
 ``CMD.COMMIT`` sets ``STATUS.COMMIT_PENDING``. The commit applies all shadow
 values at once when the sequencer is idle at a sweep boundary and the pipeline
@@ -570,11 +591,56 @@ Registers
 ---------
 
 The register slave serves one transaction at a time. AW and W may arrive in
-either order, and a write is served once both have been taken. When a write and a read are both waiting in one cycle, the write
+either order, and a write is served once both have been taken. A write whose
+address has been taken holds the slave until its data is taken, so a read
+presented meanwhile is served after it. When a write and a read are both waiting in one cycle, the write
 is served first, so a read of the same register returns the new value. Every
 transfer gets OKAY unless the error table says SLVERR, and a refused write has
 no side effect. Partial ``wstrb`` is allowed on registers (bytes not enabled
 keep their value) but refused on law memory and sequence tables.
+
+Every write takes effect in a fixed cycle. Let h be the cycle in which the later
+of its AW and W handshakes completes. A register write changes the register at
+the end of cycle h + 1, so the new value acts from cycle h + 2, and ``BVALID``
+rises in cycle h + 3. A read whose AR handshake completes in cycle a returns the
+state of cycle a + 1, which includes every event of cycle a and none of cycle
+a + 1. A swap or a commit applies in the first cycle c, no
+earlier than h + 2, in which its condition in `Shots and sweeps`_ holds. The
+values it brings act from cycle c + 1, which is also the first cycle in which its
+STATUS pending bit reads 0 and its IRQ_STATUS bit reads 1. A strobe in cycle t
+is processed with the ``DC_SHIFT`` and gain trims active in cycle t, so committed
+channel settings first apply to the first strobe in cycle c + 1 or later, and
+earlier strobes finish with the old values. A commit in cycle c takes every
+shadow write with h <= c - 2, and later writes wait for the next commit. On an
+idle block with an idle pipeline a commit applies in cycle h + 2, and its values
+act from the cycle in which ``BVALID`` rises. ``irq_o`` in cycle t is the OR of
+IRQ_STATUS AND IRQ_ENABLE as they read in cycle t, so it rises in cycle c + 1
+for a swap or a commit.
+
+========================== =================================================
+Write                      Takes effect
+========================== =================================================
+CTRL, PRF_PERIOD, WDOG,    from cycle h + 2 (``irq_o`` follows a new
+IRQ_ENABLE, SWEEP_NEXT     IRQ_ENABLE from h + 2)
+CMD ARM, DISARM, ABORT     acted on in cycle h + 2, where a trigger is
+                           ignored and the internal timer starts; STATUS
+                           shows the result from h + 3. An ARM that finds a
+                           shot in progress waits for the sequencer to be
+                           idle.
+CMD SWAP, COMMIT           pending from h + 2, applied in cycle c, values
+                           from c + 1
+W1C bits                   clear from h + 2; an event in cycle h + 1 leaves
+                           its bit set
+RC counters                from h + 2 the count of events in cycles h + 1
+                           and later
+shadowed settings          read back from h + 2; active from c + 1 of the
+                           next commit, for triggers accepted and strobes
+                           in cycle c + 1 or later
+law memory, sequence       checked against the active configuration in
+tables                     cycle h + 2 and stored before ``BVALID`` rises;
+                           a shot uses the data once a swap has brought its
+                           bank or table into use
+========================== =================================================
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -613,7 +679,9 @@ SEQ_STATE is 0 idle, 1 setup, 2 waiting for the fire strobe, 3 acquiring,
 4 holding a trigger. Counters are 32 bits and saturate. RC means read-only,
 cleared whole by any write to its address, whatever ``wstrb`` holds. W1C bits
 clear per enabled byte. ``irq_o`` is the OR of IRQ_STATUS AND
-IRQ_ENABLE. IRQ.ERROR is set whenever an ERR bit goes from 0 to 1, and IRQ.TRUNC
+IRQ_ENABLE. IRQ.ERROR is set at the end of any cycle in which an ERR bit that reads 0 is
+set (a bit cleared and set again at the same edge reads 1 throughout and does
+not set it), and IRQ.TRUNC
 and IRQ.GATE_DROP with each increment of their counters. ``CMD.ARM`` starts the
 sweep at position 0. It is refused, with ``ERR.ARM_REFUSED``, when the active
 ``SEQ_LEN`` is zero. ``CMD.DISARM`` lets the current shot finish. ``CMD.ABORT``
@@ -714,8 +782,8 @@ W1C clear and a new set of the same bit             the bit stays set
 swap and trigger                                    the swap applies first, the trigger is held
 commit and a record tail in the pipeline            the commit waits for the pipeline to be idle
 law or sequence write and the live configuration    checked against the configuration active when
-                                                    the write is served; a swap waits for an AXI
-                                                    access that is served and not yet answered,
+                                                    the write is served; a swap waits for any other
+                                                    AXI access that is served and not yet answered,
                                                     but not for a write whose data is still to
                                                     come
 ARM while a shot of a disarm is finishing           the arm takes effect when the sequencer is idle
