@@ -163,6 +163,7 @@ module npa_chan_lane
         .DEPTH(BankDepth)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (bank_write),
         .waddr_i(pack_addr),
         .wdata_i(row_data),

@@ -2,20 +2,20 @@
 `include "npa_assert.svh"
 
 module npa_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  parameter bit USE_RAM = 1'b0
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 4,
+    parameter bit USE_RAM = 1'b0
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       flush_i,
-  input  logic                       in_valid_i,
-  output logic                       in_ready_o,
-  input  logic [          WIDTH-1:0] in_data_i,
-  output logic                       out_valid_o,
-  input  logic                       out_ready_i,
-  output logic [          WIDTH-1:0] out_data_o,
-  output logic [$clog2(DEPTH+1)-1:0] count_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       flush_i,
+    input  logic                       in_valid_i,
+    output logic                       in_ready_o,
+    input  logic [          WIDTH-1:0] in_data_i,
+    output logic                       out_valid_o,
+    input  logic                       out_ready_i,
+    output logic [          WIDTH-1:0] out_data_o,
+    output logic [$clog2(DEPTH+1)-1:0] count_o
 );
 
   localparam int unsigned FlopMaxBits = 4096;
@@ -105,16 +105,17 @@ module npa_fifo #(
     assign ram_read = ram_count_q != '0 && buf_claimed < 2'd2;
 
     npa_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
     ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (ram_write),
-      .waddr_i(wptr_q),
-      .wdata_i(in_data_i),
-      .re_i   (ram_read),
-      .raddr_i(rptr_q),
-      .rdata_o(ram_rdata)
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (ram_write),
+        .waddr_i(wptr_q),
+        .wdata_i(in_data_i),
+        .re_i   (ram_read),
+        .raddr_i(rptr_q),
+        .rdata_o(ram_rdata)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -2,16 +2,17 @@
 `include "npa_assert.svh"
 
 module npa_ram_1r1w #(
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned DEPTH = 128
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 128
 ) (
-  input  logic                     clk_i,
-  input  logic                     we_i,
-  input  logic [$clog2(DEPTH)-1:0] waddr_i,
-  input  logic [        WIDTH-1:0] wdata_i,
-  input  logic                     re_i,
-  input  logic [$clog2(DEPTH)-1:0] raddr_i,
-  output logic [        WIDTH-1:0] rdata_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,   // assertions only
+    input  logic                     we_i,
+    input  logic [$clog2(DEPTH)-1:0] waddr_i,
+    input  logic [        WIDTH-1:0] wdata_i,
+    input  logic                     re_i,
+    input  logic [$clog2(DEPTH)-1:0] raddr_i,
+    output logic [        WIDTH-1:0] rdata_o
 );
 
   // MACRO SELECTION
@@ -154,39 +155,39 @@ module npa_ram_1r1w #(
 
         if (Shape == 0) begin : g_128x64
           fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (macro_raddr),
-            .rdata_out(tile_rdata),
-            .wclk     (clk_i),
-            .wen_in   (row_we),
-            .waddr_in (macro_waddr),
-            .wdata_in (wdata_full[col*MacroBits+:MacroBits]),
-            .wmask_in ({MacroBits{1'b1}})
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata),
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_full[col*MacroBits+:MacroBits]),
+              .wmask_in ({MacroBits{1'b1}})
           );
         end else if (Shape == 1) begin : g_64x64
           fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (macro_raddr),
-            .rdata_out(tile_rdata),
-            .wclk     (clk_i),
-            .wen_in   (row_we),
-            .waddr_in (macro_waddr),
-            .wdata_in (wdata_full[col*MacroBits+:MacroBits]),
-            .wmask_in ({MacroBits{1'b1}})
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata),
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_full[col*MacroBits+:MacroBits]),
+              .wmask_in ({MacroBits{1'b1}})
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (macro_raddr),
-            .rdata_out(tile_rdata),
-            .wclk     (clk_i),
-            .wen_in   (row_we),
-            .waddr_in (macro_waddr),
-            .wdata_in (wdata_full[col*MacroBits+:MacroBits]),
-            .wmask_in ({MacroBits{1'b1}})
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata),
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_full[col*MacroBits+:MacroBits]),
+              .wmask_in ({MacroBits{1'b1}})
           );
         end
 
@@ -200,8 +201,8 @@ module npa_ram_1r1w #(
 
   // ASSERTIONS
   `NPA_ASSERT_INIT(a_depth_param, DEPTH >= 2 && WIDTH >= 1)
-  `NPA_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < DEPTH), clk_i, 1'b1)
-  `NPA_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < DEPTH), clk_i, 1'b1)
-  `NPA_ASSERT(a_no_collision, (we_i && re_i) |-> (waddr_i != raddr_i), clk_i, 1'b1)
+  `NPA_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < DEPTH))
+  `NPA_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < DEPTH))
+  `NPA_ASSERT(a_no_collision, (we_i && re_i) |-> (waddr_i != raddr_i))
 
 endmodule
