@@ -19,7 +19,23 @@ the gate A time of flight.
 make and places ``build/npa_sim`` for the default configuration. ``make test``
 runs the ``scene-test`` target, which runs every scene in ``dv/tests/cases`` on
 its own seed and fails if any scene fails or cannot run (``SCENES=NAME`` picks
-scenes). Logs and dumps go to ``$(BUILD_DIR)/scenes``.
+scenes). The scenes run side by side, ``SCENE_JOBS`` at a time (all cores by
+default), and report in name order with the wall time of each. Logs and dumps go
+to ``$(BUILD_DIR)/scenes``.
+
+Law tables are cached in ``$(BUILD_DIR)/laws`` (``LAW_CACHE``). The key is a
+hash of the whole ``model/laws.py`` command and of the script's text, so a new
+argument or an edit of the script makes a new table, and a second run of the same
+scenes skips the law fit. The fit takes most of a first run.
+
+``scene-test`` also adds up the time-of-flight counts of all scenes and prints
+the population figure, the number of point reflectors within 1/8 sample out of
+all those measured. It fails when the figure is below 95%, unless
+``dv/known_issues.tsv`` has a ``tof-target`` row for the build. Scenes that step
+the echo level print a second set of figures, one per level, summed over those
+scenes. ``make scene-test-nonorm`` runs the same scenes with the NORM bit of
+every law clear and prints the population figure for information only. Its
+logs go to ``$(BUILD_DIR)/scenes-nonorm``.
 
 =================== ============================================================
 Option              Meaning
@@ -30,6 +46,9 @@ Option              Meaning
 ``--dump DIR``      writes the law table, records, gate results and figures
 ``--model-only``    runs the model without the design
 ``--law-file FILE`` uses a law table instead of running ``model/laws.py``
+``--law-cache DIR`` takes the law table from DIR when it holds one for the same
+                    command, and stores a new one there
+``--no-normalize``  passes ``--no-normalize`` to ``model/laws.py``
 ``--budget N``      cycle budget of each sweep instead of the computed one
 =================== ============================================================
 
@@ -38,12 +57,14 @@ Operation
 
 A run goes through these steps.
 
-#. Reset, then a check of ID, PARAM0 and PARAM1 against the build.
+#. Reset, then a check of ID, PARAM0, PARAM1 and PARAM2 against the build.
 #. ``model/laws.py`` writes the law table for the scene's geometry and the
    build's sample rate, channel count and delay depth.
 #. The laws used by the run are written into law memory, then sequence
-   table 0, ``SWEEP_NEXT`` and a swap. The settings follow with a commit. Every
-   write is also given to the model, and every response is compared.
+   table 0, ``SWEEP_NEXT`` and a swap. The settings follow with a commit. At
+   ``CLK_PER_SAMPLE`` 2 and 3 they include a fit span of 8, as the
+   specification asks of firmware, unless the scene names one. Every write is
+   also given to the model, and every response is compared.
 #. Strobes start, and the ADC strobe then comes every ``CLK_PER_SAMPLE`` cycles
    without a gap. The block is armed in single-sweep mode with a trigger period
    16 cycles above T_PRF_MIN.
@@ -57,7 +78,10 @@ A run goes through these steps.
    error and counter registers are read and compared with the model.
 
 The design starts from random register and memory contents, and its assertions
-are on. An assertion that fires stops the run with a non-zero exit status.
+are on. An assertion that fires ends the run with a non-zero exit status. The log
+then names the phase (before reset, a reset cycle, or a cycle after it) or the
+cycle and the number of shots fired, and simulation time in the assertion
+message counts clock cycles.
 
 Channels above the scene's element count carry noise only. A law table that
 does not fit the build's ``NLAW`` stops the run with an error, and one whose
@@ -88,6 +112,7 @@ Key                 Default              Meaning
 ``mode``            ``rf``               ``rf`` or ``envelope``
 ``dc_shift``        0                    ``DC_SHIFT``
 ``norm_shift``      reset value          ``NORM_SHIFT``
+``fit_span``        see Operation        peak fit span k, 1, 2, 4 or 8 (``FIT_SPAN``)
 ``pulse_width``     8                    ``PULSE_WIDTH``
 ``tcg``             ``off``              ``ramp DB``: 16 points rising by DB over the record
 ``fir``             ``reset``            ``bandpass LOW HIGH`` in MHz: 64-tap Hamming-windowed sinc
@@ -101,19 +126,20 @@ Key                 Default              Meaning
 ``sweeps``          1                    sweeps, each armed anew
 ``ready``           0.8                  ``tready`` probability, record stream then gate stream
 ``seed``            1                    noise and backpressure seed, ``--seed`` overrides it
+``levels``          0                    echo level steps in dB, see below
 =================== ==================== ============================================================
 
 Reflector lines:
 
-=========================================================== ====================================
-Line                                                        Echo
-=========================================================== ====================================
-``point x=X z=Z amp=DB`` or ``point angle=A range=R amp=DB`` point scatterer, spherical spreading
-``sdh angle=A range=R radius=RAD amp=DB``                   side-drilled hole, path shortened by
-                                                            the radius on each leg, cylindrical
-                                                            spreading
-``backwall depth=Z amp=DB``                                 specular plane parallel to the array
-=========================================================== ====================================
+============================================================= ====================================
+Line                                                          Echo
+============================================================= ====================================
+``point x=X z=Z amp=DB`` or ``point angle=A range=R amp=DB``  point scatterer, spherical spreading
+``sdh angle=A range=R radius=RAD amp=DB``                     side-drilled hole, path shortened by
+                                                              the radius on each leg, cylindrical
+                                                              spreading
+``backwall depth=Z amp=DB``                                   specular plane parallel to the array
+============================================================= ====================================
 
 ``amp`` is the echo peak at an element, in dB below ADC full scale, when every
 firing element arrives in phase. Optional keys are ``label=NAME``, ``gate=WIDTH``
@@ -130,7 +156,16 @@ Each reflector is measured by the law whose axis passes closest to it, and among
 laws on one axis by the one focused nearest to it. With ``shots = reflectors``
 each such law gets its own shot, with itself as the transmit law, and the other
 beams of that shot take the laws that follow it. Gate A of that law is centred on
-the expected echo. Gate A of every other law covers the whole record.
+the expected echo. Gate A of every other law covers the whole record. A
+reflector whose gate would reach past either end of the record stops the run
+with an error, because the scene does not fit the build.
+
+A ``levels`` list runs the whole scene once per entry, each time from reset and
+on the same seed, with every reflector moved by that many dB. The list starts
+with 0. Only that first run counts towards the population figure of
+``scene-test``, and the others are reported as ``Time of flight at -10 dB`` and
+so on. Dumps of a stepped scene go to one folder per level (``level+0``,
+``level-10``).
 
 Focal laws
 ----------
@@ -153,10 +188,12 @@ Option                           Meaning
 ``--start-delay``, ``--rec-len`` S and L when no range is given
 ``--probe-delay``                fire strobe to pulse peak, samples
 ``--fir-delay``                  FIR group delay beyond 31 samples
+``--cps N``                      clock cycles per sample of the build, which sets R
+``--no-normalize``               leaves the NORM bit of every law clear
 ``--report``                     worst lane and aperture-weighted delay error per law
 ================================ ==========================================================
 
-The receive delay of channel i for record sample n is
+The receive delay of channel i for record sample n is ::
 
    d_i(n) = C - (|Q(n) - x_i| - r(n)) / λs
 
@@ -166,6 +203,21 @@ non-negative. Record sample n is formed from echoes that left the origin at
 S + n - C samples after the fire strobe, so r(n) follows from that time less the
 transmit time to the origin. A list of foci or F-numbers gives one law for each
 value, F-numbers varying fastest.
+
+The start delay is at least R of the build (63 at ``CLK_PER_SAMPLE`` 4 to 7, 95
+at 2 and 3, 47 at 8), which is also its default. A start delay below R is
+refused, because the block would store it as R.
+
+With an F-number the law has a growing aperture. Its half-width grows from
+depth zero, the echo of the array origin, which lies at record sample
+n0 = t0 + C - S, where t0 is the transmit time from the fire strobe to the
+origin. The growth start n_g is n0 rounded up, and h0 carries the growth over
+the part of a sample that the rounding dropped, so the half-width at any record
+sample is that of the F-number within 1/16 element. For a contact probe n0 lies
+a little after -S, by the common offset C and the transmit time, and it lies
+after record sample 0 when S is shorter than those. The NORM bit is set on
+every law with a growing aperture, so that the record carries the weighted mean
+of the active lanes, and ``--no-normalize`` clears it.
 
 Each law gets its own eight knot positions. They are chosen to minimize the
 largest aperture-weighted delay error, that is the error of the aperture-weighted
@@ -186,29 +238,28 @@ A lane whose fitted segment would leave 0 to ``DLY_MAX`` falls back to the chord
 of its target.
 
 ``--report`` prints, for every law, the knot positions, the worst error of an
-active lane, and the worst and RMS aperture-weighted error over the record, all
-in samples. For 64 elements at 0.6 mm, 5,900 m/s, 96 MSPS, a transmit focus of
-30 mm, S = 100 and L = 16,384, at angles -70 to 70 degrees in steps of 35:
+active lane, the worst and RMS aperture-weighted error over the record, all in
+samples, and the growth start and NORM bit. For 64 elements at 0.6 mm,
+5,900 m/s, 96 MSPS, a transmit focus of 30 mm, S = 100 and L = 16,384, at angles
+-70 to 70 degrees in steps of 35:
 
 ========= =============== ======================= ======================
 F-number  worst lane      worst aperture-weighted RMS aperture-weighted
 ========= =============== ======================= ======================
-1         2.89            0.166                   0.095
-2         2.37            0.136                   0.074
-3         1.87            0.112                   0.059
+1         2.69            0.157                   0.082
+2         1.11            0.112                   0.049
+3         1.21            0.086                   0.038
 ========= =============== ======================= ======================
 
 These figures are set by the fit itself. The focusing term falls as the inverse
 of the range, and eight quadratic segments over 16,384 samples leave about this
-much. The worst lane errors lie near the surface in that case, because S = 100
-lies before the transmit reaches the origin while the aperture grows from record
-sample 0, so the aperture there is wider than the F-number asks. With S at the
-near range (``--range 8:510``) the worst aperture-weighted error is below
-0.06 sample at F-numbers 1 to 3.
+much. The worst lane errors lie near the surface, where the receive curvature
+changes fastest.
 
 The table states the time offset of the record: record sample n is the echo at
 S + n - ``time_offset`` samples from the fire strobe. With the reset FIR (a
-pure delay of 31 samples) and the Hilbert path, record sample n is b[n] exactly.
+pure delay of 31 samples) and the Hilbert path, record sample n is x[n] exactly,
+the beam sample b[n] after the aperture gain, and b[n] itself when NORM is clear.
 A band-pass FIR delays by another half sample, which ``--fir-delay 0.5`` adds to
 the time offset.
 
@@ -240,49 +291,170 @@ stream carries the beam itself (RF mode, decimation 1, reset FIR, unity TCG),
 the design's record samples take the place of the fixed-point beam, so the
 output rounding is included.
 
-Time of flight. The expected record position of a reflector is
+Time of flight. The expected record position of a reflector is ::
 
    n = t_tx + t_p + |Q - o| / λs + time_offset - S
 
 in samples, where t_tx is the arrival of the transmit wave at the reflector,
-t_p the probe delay and o the origin of the receive law. t_tx is the stationary
-point, over the firing elements, of
-fire time plus path, taken from the ideal (unrounded) transmit delays and refined
-by a parabola through three elements. The measured position is gate A's peak
-position divided by 16, with the fit-valid bit set. Only point reflectors count
-towards the 95% figure. A hole echoes from a patch of its surface that a point
-focal law does not model, so its lines are printed but not counted, and a back
-wall is printed against the normal-incidence round trip.
+t_p the probe delay and o the origin of the receive law. t_tx is the mean over
+the firing elements of fire time plus path, taken from the ideal (unrounded)
+transmit delays and weighted by the amplitude that each element brings to the
+reflector. At the transmit focus every element arrives at once. The measured
+position is gate A's peak position divided by 16, with the fit-valid bit set.
+Only point reflectors count towards the 95% figure. A hole echoes from a patch
+of its surface that a point focal law does not model, so its lines are printed
+but not counted, and a back wall is printed against the normal-incidence round
+trip.
 
 ``--dump DIR`` writes these files:
 
-=============== ==============================================================
-File            Contents
-=============== ==============================================================
-``laws.txt``    the law table
-``records.csv`` every output sample of every record
-``gates.csv``   every gate of every result, decoded
-``beams.csv``   fixed-point and double-precision beam, roll samples included
+================ ==============================================================
+File             Contents
+================ ==============================================================
+``laws.txt``     the law table
+``records.csv``  every output sample of every record
+``gates.csv``    every gate of every result, decoded
+``beams.csv``    fixed-point and double-precision beam, roll samples included
 ``rf_error.csv`` the RF error of every record
-``tof.csv``     expected and measured position of every reflector
-=============== ==============================================================
+``tof.csv``      expected and measured position of every reflector
+================ ==============================================================
 
 ``--model-only`` runs the scene through the model alone, with the trigger
 timing emulated. It needs no design and serves to check laws and scenes.
+
+Scenes
+------
+
+Every scene in ``dv/tests/cases`` runs under ``make scene-test``. Point
+reflectors count towards the time-of-flight figure, and holes and the back wall
+are printed only. The longitudinal scenes use 5,900 m/s at a pitch of 0.6 mm,
+and the shear scenes 3,240 m/s at 0.3 mm. Every scene uses a 5 MHz probe of 60%
+bandwidth.
+
+=================== =================================================================== ======
+Scene               Content                                                             Points
+=================== =================================================================== ======
+``backwall``        back wall at 25 mm under a 16-element linear scan at F-number 2,    0
+                    envelope output decimated by 4, gate B following gate A, two sweeps
+``deep_record``     points at 95 and 230 mm on the 40 degree axis, each measured by     6
+                    laws of F-number 1, 2 and 3
+``echo_levels``     six points from 10 to 50 mm and -45 to 45 degrees at F-number 1,    6
+                    two of them 0.24 and 0.26 mm beside the 0 and -30 degree axes, run
+                    at 0, -10, -20, -30 and -40 dB
+``point_grid``      eight points from 10 to 28 mm and -24 to 24 degrees at F-number 2,  8
+                    under a TCG ramp of 18 dB
+``sdh_block``       four side-drilled holes from 10 to 30 mm                            0
+``sector_long_f1``  longitudinal sector at F-number 1, points from 8 to 57 mm and       8
+                    -60 to 60 degrees, two 0.3 mm beside the 0 degree axis
+``sector_long_f2``  the same at F-number 2, 9 to 58 mm, three beside the 0 and 10       8
+                    degree axes
+``sector_shear_f1`` shear sector at F-number 1, 8 to 57 mm, two beside the 0 degree     8
+                    axis
+``sector_shear_f2`` shear sector at F-number 2, 10 to 59 mm, two beside the 0 degree    8
+                    axis
+``weak_echo``       a point at -6 dB and one 40 dB weaker, band-pass FIR of 2 to 9 MHz  2
+=================== =================================================================== ======
+
+The population is 54 point reflectors at the scenes' own levels. Every point lies
+at a transmit focus of its law, and points beside an axis lie 0.2 to 0.3 mm off
+it.
+
+Measured figures
+----------------
+
+The records matched the model bit for bit in every scene that ran. These are the
+time-of-flight counts of ``make scene-test`` at the default build and at the
+16-channel corner (``NCH=16 NBEAM=1 CLK_PER_SAMPLE=2 ADC_W=14``), in point
+reflectors within 1/8 sample:
+
+=================== ============= =================
+Scene               Default build 16-channel corner
+=================== ============= =================
+``deep_record``     6 of 6        6 of 6
+``echo_levels``     5 of 6        6 of 6
+``point_grid``      8 of 8        8 of 8
+``sector_long_f1``  5 of 8        6 of 8
+``sector_long_f2``  7 of 8        8 of 8
+``sector_shear_f1`` 8 of 8        8 of 8
+``sector_shear_f2`` 8 of 8        8 of 8
+``weak_echo``       1 of 2        2 of 2
+All scenes          48 of 54, 89% 52 of 54, 96%
+=================== ============= =================
+
+These points missed:
+
+============= =================== ===== ====================================== ======
+Build         Scene               Point Position                               Error
+============= =================== ===== ====================================== ======
+default       ``sector_long_f1``  l1    0.30 mm beside the 0 degree axis, 8 mm -0.328
+default       ``sector_long_f1``  l2    -60 degree axis, 15 mm                 +0.161
+default       ``sector_long_f1``  l6    60 degree axis, 43 mm                  -0.153
+default       ``echo_levels``     e6    0.26 mm beside the -30 degree axis     -0.197
+default       ``weak_echo``       weak  10 degree axis, 22 mm, -46 dB          -0.132
+default       ``sector_long_f2``  m3    0.30 mm beside the 0 degree axis,      -0.133
+                                        23 mm
+16-channel    ``sector_long_f1``  l1    as above                               -0.200
+16-channel    ``sector_long_f1``  l2    as above                               -0.130
+============= =================== ===== ====================================== ======
+
+Errors are in samples of the build. The ``echo_levels`` figure per level, also
+from ``make scene-test``:
+
+======== ============= =================
+Level    Default build 16-channel corner
+======== ============= =================
+0 dB     5 of 6        6 of 6
+-10 dB   5 of 6        6 of 6
+-20 dB   6 of 6        2 of 6
+-30 dB   4 of 6        0 of 6
+-40 dB   2 of 6        0 of 6
+======== ============= =================
+
+The corner has a quarter of the elements, and its figure falls off about 10 dB
+sooner. ``make scene-test-nonorm`` at the default build gave 28 of 46 (61%)
+over the scenes other than ``sector_long_f2``, which gave 5 of 8 with
+``--model-only``, so the aperture gain
+is what brings the sectors and ``point_grid`` within reach of the target.
+
+On 8 shared cores a first ``scene-test``, which fits every law, took about
+5 minutes of scenes at either build, besides verilating the design. With the
+law cache filled it took 76 seconds at the default build and 10 seconds at the
+corner.
 
 Limits
 ------
 
 The time-of-flight figure depends on the scene as well as on the design, and
-the model shows the same values as the design when records match. We have seen
-these effects in the model alone:
+the model shows the same values as the design when records match. We measured
+these effects in the model alone, with ``--model-only`` on copies of the scenes
+with noise off:
 
+* A point beside the beam axis carries a delay-and-sum bias, because the
+  elements on the two sides of the aperture see it with different directivity
+  and spreading, and under a short transmit focus it also lies on the flank of
+  the transmit beam. At F-number 1 a point 0.25 mm off the axis moves by about
+  0.14 sample at 10 degrees and 0.3 sample at 30 degrees (96 MSPS, 64
+  elements). Point l1 of ``sector_long_f1``, 0.3 mm off the 0 degree axis at
+  8 mm, is 0.33 sample early with noise off.
+* At 60 degrees the element directivity weights the two sides of the aperture
+  unequally, so the delay error left by the law fit is weighted unequally too.
+  Points l2 and l6 of ``sector_long_f1`` are 0.16 and 0.15 sample off with
+  noise off, and 0.10 and 0.09 with directivity off as well.
+* Eight quadratic segments leave an aperture-weighted delay error of up to
+  about 0.09 sample over the 2,036-sample records of the longitudinal sectors
+  at the default build. The fit spreads the error evenly along the record, so
+  it adds to the other effects at every depth.
 * A reflector away from the transmit focus receives element wavelets spread in
-  time, and the beam pulse is skewed. The scenes therefore place each point at
-  the focus of its law.
+  time, and the beam pulse is skewed. Each point therefore lies at a transmit
+  focus of its law.
+* Echoes of the other reflectors of a scene reach a steered law through its
+  side lobes, spread over many samples, and move a weak echo at 60 degrees by
+  up to 0.3 sample. The points of a scene lie 7 mm apart in range.
 * Near the surface the receive curvature of dynamic focusing changes within the
-  pulse and skews it, by up to half a sample at 10 mm with 16 elements at
-  192 MSPS.
-* The 31-tap Hilbert path leaves a ripple on the envelope at twice the centre
-  frequency. The three-point fit then errs by up to about 0.13 sample,
-  depending on where the peak falls between samples.
+  pulse and skews it.
+* Noise and ADC quantization move the fit on a weak echo. The -46 dB point of
+  ``weak_echo`` is within 1/8 sample with noise off.
+* At 192 MSPS the envelope of a 5 MHz echo is 29 samples wide, and a fit span
+  of 4 sees little curvature on it. With the reset span the 16-channel corner
+  measured 46 of 54, and with the span of 8 that the harness sets there, 52 of
+  54.

@@ -9,12 +9,11 @@ import sys
 import numpy as np
 
 # FIXED NUMBERS
-ROLL = 47
-START_MIN = 47
 GUARD = 32
 T_TX = 2
 KNOTS = 8
 TX_DELAY_MAX = 4095
+GROWTH_START_MIN, GROWTH_START_MAX = -(1 << 16), (1 << 16) - 1
 
 # KNOT WORD FIELDS
 DELAY_LSB = 2.0**-6
@@ -58,6 +57,19 @@ def parse_pair(text):
     return low, high
 
 
+# The Hilbert FIR keeps its length in time, so the roll R, and START_MIN with it,
+# follow the clock cycles per sample.
+def hilbert_coefficients(cps):
+    count = 8
+    while count * cps < 64:
+        count *= 2
+    return count
+
+
+def roll(cps):
+    return 32 + 2 * hilbert_coefficients(cps) - 1
+
+
 class Geometry:
     def __init__(self, args):
         self.elements = args.elements
@@ -67,6 +79,7 @@ class Geometry:
         self.pitch = args.pitch
         self.sample_mm = args.velocity * 1000.0 / args.fs  # path per sample, mm
         self.cps = args.cps
+        self.roll = roll(args.cps)
         self.x = (np.arange(self.elements) - (self.elements - 1) / 2.0) * self.pitch
 
     def index_of(self, x):
@@ -119,10 +132,13 @@ def transmit(geometry, law, args):
 
 
 # APERTURE
+# The half-width grows from depth zero, the echo of the array origin, which lies
+# at record sample t0 + offset - S. The growth start n_g is that sample rounded
+# up, and h0 takes the part of a sample that the rounding dropped.
 def aperture_fields(geometry, law, args, start, rec_len, offset):
     channels = geometry.channels
-    total = rec_len + 2 * ROLL
-    n = np.arange(-ROLL, rec_len + ROLL)
+    total = rec_len + 2 * geometry.roll
+    n = np.arange(-geometry.roll, rec_len + geometry.roll)
     centre = int(round(16 * geometry.index_of(law.origin)))
     if law.fnumber is None:
         law.aperture = None
@@ -131,18 +147,20 @@ def aperture_fields(geometry, law, args, start, rec_len, offset):
     taper_log2 = int(round(math.log2(args.taper)))
     if 2**taper_log2 != args.taper or taper_log2 > 6:
         raise SystemExit("laws.py: --taper must be a power of two up to 64 elements")
-    range0 = (start - offset - law.t0) * geometry.sample_mm / 2.0
     per_sample = geometry.sample_mm / 2.0
     scale = 16.0 / (2.0 * law.fnumber * geometry.pitch)
-    half_start = min(4095, max(0, int(round(max(range0, 0.0) * scale))))
     growth = min((1 << 20) - 1, int(round(per_sample * scale * 65536)))
+    depth_zero = law.t0 + offset - start
+    growth_start = min(GROWTH_START_MAX, max(GROWTH_START_MIN, math.ceil(depth_zero - 1e-9)))
+    half_start = min(4095, max(0, int(round((growth_start - depth_zero) * per_sample * scale))))
     if args.max_aperture is not None:
         half_max = int(round(16 * args.max_aperture / 2.0))
     else:
         half_max = 16 * geometry.elements
     half_max = min(4095, half_max)
-    law.aperture = (centre, half_start, growth, half_max, taper_log2)
-    half = np.minimum(half_max, half_start + ((np.maximum(n, 0) * growth) >> 16))
+    normalize = args.normalize and growth > 0 and half_max > half_start
+    law.aperture = (centre, half_start, growth, half_max, taper_log2, growth_start, normalize)
+    half = np.minimum(half_max, half_start + ((np.maximum(n - growth_start, 0) * growth) >> 16))
     distance = np.abs(16 * np.arange(channels) - centre)
     beyond = distance[:, None] - half[None, :]
     taper = np.where(beyond <= 0, 1024, np.maximum(0, 1024 - beyond * 2 ** (6 - taper_log2)))
@@ -154,19 +172,20 @@ def header_words(law):
     words = [(int(positions[2 * w]) & 0xFFFF) | ((int(positions[2 * w + 1]) & 0xFFFF) << 16)
              for w in range(4)]
     if law.aperture is None:
-        words += [0, 0, 0]
+        words += [0, 0, 0, 0]
     else:
-        centre, half_start, growth, half_max, taper_log2 = law.aperture
+        centre, half_start, growth, half_max, taper_log2, growth_start, normalize = law.aperture
         words.append(centre | (half_start << 16) | (taper_log2 << 28) | (1 << 31))
         words.append(growth)
         words.append(half_max)
+        words.append((growth_start & 0x1FFFF) | (int(normalize) << 31))
     return words
 
 
 # RECEIVE GEOMETRY
 def receive_delays(geometry, law, start, rec_len, offset, first_range):
     theta = math.radians(law.angle)
-    n = np.arange(-ROLL, rec_len + ROLL)
+    n = np.arange(-geometry.roll, rec_len + geometry.roll)
     time = start + n - offset
     depth = np.maximum((time - law.t0) * geometry.sample_mm / 2.0, first_range)
     point_x = law.origin + depth * math.sin(theta)
@@ -336,8 +355,8 @@ def fit_law(geometry, law, args, start, rec_len, offset, first_range, dly_max, h
     law.weight = weight
 
     # Knots are placed over record samples 0 and up; the roll before 0 keeps D_0.
-    target = np.clip(exact[:, ROLL:], 0.5, dly_max - 0.5)
-    fitter = Fitter(target, weight[:, ROLL:], dly_max)
+    target = np.clip(exact[:, geometry.roll:], 0.5, dly_max - 0.5)
+    fitter = Fitter(target, weight[:, geometry.roll:], dly_max)
     starts, tolerance = fitter.positions(hint)
     starts = list(starts)
     bounds = starts + [fitter.last + 1]
@@ -401,15 +420,15 @@ def decode(word):
 
 
 # DELAY GENERATOR, AS THE SPECIFICATION STATES IT
-def generate(law, channels, rec_len, dly_max):
-    n_all = np.arange(-ROLL, rec_len + ROLL)
+def generate(law, channels, rec_len, dly_max, roll_samples):
+    n_all = np.arange(-roll_samples, rec_len + roll_samples)
     limit = 16 * dly_max + 15
     delay16 = np.zeros((channels, len(n_all)), dtype=np.int64)
     fields = [[decode(law.knots[i, k]) for k in range(KNOTS)] for i in range(channels)]
     loads = []
-    expect = -ROLL
+    expect = -roll_samples
     for k, position in enumerate(law.positions):
-        if position < expect or position > rec_len + ROLL - 1:
+        if position < expect or position > rec_len + roll_samples - 1:
             break
         loads.append((position, k))
         expect = position + 1
@@ -417,11 +436,11 @@ def generate(law, channels, rec_len, dly_max):
         d0 = fields[i][0][0]
         delay16[i, :] = ((d0 << 25) + (1 << 26)) >> 27
         for index, (position, k) in enumerate(loads):
-            end = loads[index + 1][0] if index + 1 < len(loads) else rec_len + ROLL
+            end = loads[index + 1][0] if index + 1 < len(loads) else rec_len + roll_samples
             count = end - position
             d, s, c = fields[i][k]
             seg = segment_delay16(np.array([d]), np.array([s]), np.array([c]), count)[0]
-            delay16[i, position + ROLL:end + ROLL] = seg
+            delay16[i, position + roll_samples:end + roll_samples] = seg
     clamped = (delay16 < 0) | (delay16 > limit)
     return np.clip(delay16, 0, limit), clamped
 
@@ -449,14 +468,14 @@ def choose_window(geometry, laws, args, offset):
     near, far = args.range
     first = min(law.t0 + 2 * near / geometry.sample_mm for law in laws) + offset
     last = max(law.t0 + 2 * far / geometry.sample_mm for law in laws) + offset
-    start = max(START_MIN, int(math.floor(first)))
+    start = max(geometry.roll, int(math.floor(first)))
     rec_len = int(math.ceil(last - start))
     return start, min(16384, max(64, rec_len))
 
 
 # WRITER
 def write_table(out, geometry, laws, args, start, rec_len, offset):
-    print("npa-laws 1", file=out)
+    print("npa-laws 2", file=out)
     print(f"elements {geometry.elements}", file=out)
     print(f"channels {geometry.channels}", file=out)
     print(f"pitch {geometry.pitch:.6f}", file=out)
@@ -493,11 +512,11 @@ def report(geometry, laws, rec_len, dly_max, stream):
     squares = 0.0
     samples = 0
     clamps = 0
-    print("law  angle  focus     F  knots                                          lane_err  weighted_err  weighted_rms",
-          file=stream)
+    print("law  angle  focus     F  knots                                          lane_err  weighted_err  weighted_rms"
+          "     n_g  norm", file=stream)
     for law in laws:
-        delay16, clamped = generate(law, geometry.channels, rec_len, dly_max)
-        record = slice(ROLL, ROLL + rec_len)
+        delay16, clamped = generate(law, geometry.channels, rec_len, dly_max, geometry.roll)
+        record = slice(geometry.roll, geometry.roll + rec_len)
         error = delay16[:, record] / 16.0 - law.exact[:, record]
         weight = law.weight[:, record].astype(float)
         active = weight > 0
@@ -513,8 +532,9 @@ def report(geometry, laws, rec_len, dly_max, stream):
         worst_weighted = max(worst_weighted, weighted)
         positions = " ".join(f"{p:5d}" if p != 0xFFFF else "    -" for p in law.positions)
         fnumber = f"{law.fnumber:4.1f}" if law.fnumber else "   -"
+        growth_start, normalize = (law.aperture[5], law.aperture[6]) if law.aperture else (0, False)
         print(f"{laws.index(law):3d} {law.angle:6.1f} {law.focus:6.1f}  {fnumber}  {positions}  {lane:8.4f}  "
-              f"{weighted:12.4f}  {rms:12.5f}", file=stream)
+              f"{weighted:12.4f}  {rms:12.5f}  {growth_start:6d}  {'on' if normalize else 'off':>4s}", file=stream)
     print(f"worst lane delay error {worst_lane:.4f} samples", file=stream)
     print(f"worst aperture-weighted delay error {worst_weighted:.4f} samples, "
           f"rms {math.sqrt(squares / max(samples, 1)):.5f}", file=stream)
@@ -580,11 +600,13 @@ def main():
     parser.add_argument("--fnumber", help="receive F-number, enables the dynamic aperture; a list gives laws for each")
     parser.add_argument("--taper", type=int, default=4, help="aperture taper width, elements (power of two)")
     parser.add_argument("--max-aperture", type=float, help="largest receive aperture, elements")
+    parser.add_argument("--no-normalize", dest="normalize", action="store_false",
+                        help="leave the NORM bit of growing apertures clear")
     parser.add_argument("--apod", default="rect", choices=["rect", "hann"])
     parser.add_argument("--linear", help="K[:STEP], linear scan with K-element sub-apertures")
     parser.add_argument("--fs", type=float, default=96e6, help="sample rate, Hz")
     parser.add_argument("--cps", type=int, default=4, help="clock cycles per sample")
-    parser.add_argument("--start-delay", type=int, default=START_MIN)
+    parser.add_argument("--start-delay", type=int, help="samples, at least R of the build, which is the default")
     parser.add_argument("--rec-len", type=int, default=1024)
     parser.add_argument("--range", type=parse_pair, help="NEAR:FAR along the beam, mm; sets S and L")
     parser.add_argument("--first-law", type=int, default=0)
@@ -615,7 +637,10 @@ def main():
         transmit(geometry, law, args)
 
     first_range = 0.5 * geometry.pitch
-    start, rec_len = max(START_MIN, args.start_delay), min(16384, max(64, args.rec_len))
+    start = geometry.roll if args.start_delay is None else args.start_delay
+    if start < geometry.roll:
+        raise SystemExit(f"laws.py: start delay {start} below START_MIN = {geometry.roll} at --cps {args.cps}")
+    rec_len = min(16384, max(64, args.rec_len))
     offset = 0.0
     for _ in range(4):
         offset = choose_offset(geometry, laws, args, start, rec_len, first_range)

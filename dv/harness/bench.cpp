@@ -109,6 +109,9 @@ Bench::Bench(const BuildConfig& build, bool model_only, uint64_t seed, double re
     context_->randReset(2);
     context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
     context_->assertOn(true);
+    // A failed assertion ends the run through the checks, so that the log tells
+    // the cycle and shot. Simulation time counts clock cycles.
+    context_->fatalOnError(false);
     top_ = std::make_unique<Vnpa_top>(context_.get(), "npa_top");
   }
 }
@@ -120,11 +123,27 @@ Bench::~Bench() {
 void Bench::reset() {
   model_.reset();
   if (!top_) return;
+  // An assertion that fires around reset is told apart by phase, because the
+  // cycle count starts only after reset.
+  auto settle = [&](const std::string& phase) {
+    top_->eval();
+    if (context_->gotFinish() && !broken_) {
+      checks_->fail("the design called $finish or $stop " + phase);
+      broken_ = true;
+    }
+  };
+  auto clock = [&](const std::string& phase) {
+    top_->clk_i = 1;
+    settle(phase);
+    top_->clk_i = 0;
+    settle(phase);
+  };
+
   // The first evaluation only settles the random start state, so reset is
   // asserted after it: an edge on rst_ni is what resets the flops at once.
   top_->rst_ni = 1;
   top_->clk_i = 0;
-  top_->eval();
+  settle("while the random start state settled, before reset");
   top_->rst_ni = 0;
   top_->adc_strobe_i = 0;
   top_->trig_i = 0;
@@ -135,24 +154,14 @@ void Bench::reset() {
   top_->s_axil_rready_i = 0;
   top_->m_rec_tready_i = 0;
   top_->m_gate_tready_i = 0;
-  top_->eval();
-  for (int i = 0; i < 8; i++) {
-    top_->clk_i = 1;
-    top_->eval();
-    top_->clk_i = 0;
-    top_->eval();
-  }
+  settle("as rst_ni fell");
+  for (int i = 0; i < 8; i++) clock("in reset cycle " + std::to_string(i));
   checks_->check(!top_->m_rec_tvalid_o && !top_->m_gate_tvalid_o && !top_->irq_o && !top_->trig_o &&
                      !top_->s_axil_awready_o && !top_->s_axil_wready_o && !top_->s_axil_arready_o,
                  "outputs not quiet during reset");
   top_->rst_ni = 1;
   // The internal reset ends on the second rising edge after rst_ni rises.
-  for (int i = 0; i < 2; i++) {
-    top_->clk_i = 1;
-    top_->eval();
-    top_->clk_i = 0;
-    top_->eval();
-  }
+  for (int i = 0; i < 2; i++) clock("in cycle " + std::to_string(i) + " after rst_ni rose");
 }
 
 void Bench::start_strobes() {
@@ -292,10 +301,12 @@ void Bench::tick() {
   if (fire_pending_ && cycle_ >= fire_cycle_ + kTTx + kTxWindow + 2) check_fires(false);
 
   if (top_) {
+    context_->time(cycle_);
     top_->clk_i = 1;
     top_->eval();
-    if (context_->gotFinish()) {
-      checks_->fail("the design called $finish or $stop");
+    if (context_->gotFinish() && !broken_) {
+      checks_->fail("the design called $finish or $stop in cycle " + std::to_string(cycle_) + ", after " +
+                    std::to_string(shots_.size()) + " shots");
       broken_ = true;
     }
   }

@@ -188,47 +188,27 @@ void EchoSynth::sample(uint64_t wall, int* adc, int* ovr) {
 }
 
 // EXPECTED ECHO TIME
-// The transmit wave reaches the reflector when the element wavelets arrive in
-// phase, at the stationary point of fire time plus path over the array. It is
-// found on the elements and refined with a parabola through three of them.
+// The transmit wave reaches the reflector at the centroid of the element
+// wavelets, each weighted by the amplitude it brings there. At the transmit
+// focus every wavelet arrives at once. Off the focus, or off the axis, they
+// spread, and while the spread is short against the pulse their sum peaks at
+// the weighted mean. A stationary point would miss a reflector beside the
+// focus, where the arrivals only tilt across the array.
 double EchoSynth::round_trip(const Reflector& reflector, const std::vector<double>& tx_ideal,
                              double rx_origin) const {
-  std::vector<double> arrival;
+  double weighted = 0.0;
+  double total = 0.0;
   for (int i = 0; i < elements_ && i < static_cast<int>(tx_ideal.size()); i++) {
-    if (tx_ideal[i] < 0) {
-      arrival.push_back(NAN);
-      continue;
-    }
-    const double out = std::hypot(reflector.x - x_[i], reflector.z) - reflector.radius;
-    arrival.push_back((kTTx + tx_ideal[i]) / cps_ + out / sample_mm_);
+    if (tx_ideal[i] < 0) continue;
+    const double distance = std::hypot(reflector.x - x_[i], reflector.z);
+    double amplitude = reflector.kind == ReflectorKind::kHole ? 1.0 / std::sqrt(distance) : 1.0 / distance;
+    if (directivity_) amplitude *= reflector.z / distance;
+    weighted += amplitude * ((kTTx + tx_ideal[i]) / cps_ + (distance - reflector.radius) / sample_mm_);
+    total += amplitude;
   }
-  int best = -1;
-  double flattest = 1e30;
-  for (int i = 1; i + 1 < static_cast<int>(arrival.size()); i++) {
-    if (std::isnan(arrival[i - 1]) || std::isnan(arrival[i]) || std::isnan(arrival[i + 1])) continue;
-    const double left = arrival[i] - arrival[i - 1];
-    const double right = arrival[i + 1] - arrival[i];
-    if (left * right > 0) continue;
-    if (std::fabs(left + right) < flattest) {
-      flattest = std::fabs(left + right);
-      best = i;
-    }
-  }
-  double transmit = NAN;
-  if (best >= 0) {
-    const double a = arrival[best - 1];
-    const double b = arrival[best];
-    const double c = arrival[best + 1];
-    const double curve = a - 2 * b + c;
-    transmit = curve != 0 ? b - (c - a) * (c - a) / (8 * curve) : b;
-  } else {
-    // The reflector lies outside the insonified zone: its earliest wavelet comes from an edge.
-    for (double value : arrival) {
-      if (!std::isnan(value) && (std::isnan(transmit) || value < transmit)) transmit = value;
-    }
-  }
+  if (total <= 0) throw std::runtime_error("the transmit law fires no element");
   const double back = std::hypot(reflector.x - rx_origin, reflector.z) - reflector.radius;
-  return transmit + lag_samples_ + back / sample_mm_;
+  return weighted / total + lag_samples_ + back / sample_mm_;
 }
 
 }  // namespace npa_sim

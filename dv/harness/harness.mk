@@ -22,10 +22,13 @@ HARNESS_DEFAULT_ARGS := NCH=64 NBEAM=4 CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 
 # SCENE TESTS
 SCENES ?= $(basename $(notdir $(wildcard $(HARNESS_ROOT)/dv/tests/cases/*.scene)))
 SCENE_DIR := $(BUILD_DIR)/scenes
+SCENE_NONORM_DIR := $(BUILD_DIR)/scenes-nonorm
+SCENE_JOBS ?= $(shell nproc)
+LAW_CACHE ?= $(BUILD_DIR)/laws
 
 TEST_TARGETS += scene-test
 
-.PHONY: npa-sim scene-test
+.PHONY: npa-sim scene-test scene-test-nonorm
 
 # The design is verilated once per change of the RTL; harness edits only recompile
 # the harness. Warnings are lint's business, here they would only stop the build.
@@ -50,29 +53,57 @@ else
 endif
 
 # Every scene runs on its own fixed seed; a scene that fails or cannot run fails
-# the target. The time-of-flight target counts the point reflectors of all scenes
-# together. A miss fails too, unless dv/known_issues.tsv lists it for this build.
-scene-test: $(HARNESS_BIN)
-	@mkdir -p $(SCENE_DIR)
+# the target. The scenes run side by side, SCENE_JOBS at a time, and report in
+# order. Law tables are cached in LAW_CACHE under a key of their whole command,
+# so a second run skips the law fit. The time-of-flight target counts the point
+# reflectors of all scenes at their own level together. A miss fails too, unless
+# dv/known_issues.tsv lists it for this build. Scenes that step the echo level
+# also report each level, summed over the scenes. Arguments: npa_sim options, log
+# folder, and "judge" to hold the figure to its target or "inform" to report it only.
+define SCENE_RUN
+	@mkdir -p $(2)
+	@rm -f $(addprefix $(2)/,$(addsuffix .status,$(SCENES)))
+	@printf '%s\n' $(SCENES) | xargs -P $(SCENE_JOBS) -I {} sh -c \
+	  'begin=$$(date +%s); $(HARNESS_BIN) --scene {} $(1) --law-cache $(LAW_CACHE) --dump $(2)/{} \
+	     > $(2)/{}.log 2>&1; echo $$? $$(( $$(date +%s) - begin )) > $(2)/{}.status'
 	@status=0; within=0; measured=0; for scene in $(SCENES); do \
-	  echo "=== scene $$scene"; \
-	  if $(HARNESS_BIN) --scene $$scene --dump $(SCENE_DIR)/$$scene > $(SCENE_DIR)/$$scene.log 2>&1; then \
-	    grep -E '^(RF error:|Time of flight:|[0-9]+ passed)' $(SCENE_DIR)/$$scene.log; \
+	  read code seconds < $(2)/$$scene.status || code=1; \
+	  echo "=== scene $$scene ($${seconds:-?} s)"; \
+	  if [ "$$code" = 0 ]; then \
+	    grep -E '^(RF error:|Time of flight|[0-9]+ passed)' $(2)/$$scene.log; \
 	  else \
-	    status=1; tail -n 40 $(SCENE_DIR)/$$scene.log; echo "=== scene $$scene FAILED, log in $(SCENE_DIR)/$$scene.log"; \
+	    status=1; tail -n 40 $(2)/$$scene.log; echo "=== scene $$scene FAILED, log in $(2)/$$scene.log"; \
 	  fi; \
-	  count=$$(sed -n 's/^tof-count: //p' $(SCENE_DIR)/$$scene.log); \
+	  count=$$(sed -n 's/^tof-count: //p' $(2)/$$scene.log); \
 	  if [ -n "$$count" ]; then \
 	    within=$$((within + $${count% *})); measured=$$((measured + $${count#* })); \
 	  fi; \
 	done; \
+	for scene in $(SCENES); do \
+	  if [ "$$(grep -c '^tof-level: ' $(2)/$$scene.log 2>/dev/null)" -gt 1 ]; then grep '^tof-level: ' $(2)/$$scene.log; fi; \
+	done | \
+	  awk '{ within[$$2] += $$3; measured[$$2] += $$4; if (!($$2 in seen)) { seen[$$2] = 1; order[++levels] = $$2 } } \
+	       END { for (k = 1; k <= levels; k++) { l = order[k]; \
+	         printf "Time of flight at %s dB over the stepped scenes: %d of %d within 1/8 sample (%.1f%%)\n", \
+	           l, within[l], measured[l], 100 * within[l] / measured[l] } }'; \
+	figure="$$within of $$measured within 1/8 sample"; \
 	if [ $$measured -eq 0 ]; then \
 	  echo "time of flight: no point reflector was measured"; status=1; \
+	elif [ "$(3)" = inform ]; then \
+	  echo "Time of flight over all scenes ($(1)): $$figure, for information"; \
 	elif [ $$((within * 100)) -ge $$((measured * 95)) ]; then \
-	  echo "Time of flight over all scenes: $$within of $$measured within 1/8 sample, target 95%: PASS"; \
+	  echo "Time of flight over all scenes: $$figure, target 95%: PASS"; \
 	elif grep -q "^tof-target	$(CONFIG)	" dv/known_issues.tsv; then \
-	  echo "Time of flight over all scenes: $$within of $$measured within 1/8 sample, target 95%: FAIL (known issue)"; \
+	  echo "Time of flight over all scenes: $$figure, target 95%: FAIL (known issue)"; \
 	else \
-	  echo "Time of flight over all scenes: $$within of $$measured within 1/8 sample, target 95%: FAIL"; status=1; \
+	  echo "Time of flight over all scenes: $$figure, target 95%: FAIL"; status=1; \
 	fi; \
 	exit $$status
+endef
+
+scene-test: $(HARNESS_BIN)
+	$(call SCENE_RUN,,$(SCENE_DIR),judge)
+
+# The same scenes with the NORM bit of every law clear, for comparison only.
+scene-test-nonorm: $(HARNESS_BIN)
+	$(call SCENE_RUN,--no-normalize,$(SCENE_NONORM_DIR),inform)

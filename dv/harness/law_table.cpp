@@ -61,7 +61,8 @@ LawTable load_law_table(const std::string& path, int channels) {
       if (ended) throw std::runtime_error("text after end");
       const std::string& key = words[0];
       if (line_number == 1) {
-        if (words.size() != 2 || key != "npa-laws" || words[1] != "1") throw std::runtime_error("not a law table");
+        if (words.size() != 2 || key != "npa-laws") throw std::runtime_error("not a law table");
+        if (words[1] != "2") throw std::runtime_error("law table version " + words[1] + ", expected 2");
         continue;
       }
       if (key == "end") {
@@ -84,7 +85,7 @@ LawTable load_law_table(const std::string& path, int channels) {
         law.knots.assign(channels, std::array<uint64_t, kKnots>{});
         table.laws.push_back(law);
       } else if (key == "header") {
-        if (words.size() != 2 + kLawHeaderWords) throw std::runtime_error("header needs seven words");
+        if (words.size() != 2 + kLawHeaderWords) throw std::runtime_error("header needs eight words");
         Law& law = law_of(std::stoi(words[1]));
         for (int w = 0; w < kLawHeaderWords; w++) law.header[w] = static_cast<uint32_t>(hex(words[2 + w], 8));
       } else if (key == "txap" || key == "txideal") {

@@ -9,7 +9,7 @@
 namespace npa_sim {
 
 constexpr int kKnots = 8;
-constexpr int kLawHeaderWords = 7;  // knot positions and aperture, as model/laws.py writes them
+constexpr int kLawHeaderWords = 8;  // knot positions, aperture and growth start, as model/laws.py writes them
 
 struct Law {
   int number = 0;

@@ -7,6 +7,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <fstream>
 #include <map>
 #include <set>
 #include <sstream>
@@ -22,6 +23,12 @@
 
 #ifndef NPA_NCH
 #define NPA_NCH 64
+#endif
+#ifndef NPA_PARAM2
+#define NPA_PARAM2 0x00Cu
+#endif
+#ifndef NPA_FIT_SPAN
+#define NPA_FIT_SPAN 0x11Cu
 #endif
 #ifndef NPA_CPS
 #define NPA_CPS 4
@@ -54,11 +61,13 @@ struct Options {
   std::string law_set;
   std::string dump;
   std::string law_file;
+  std::string law_cache;
   std::string laws_script;
   std::string python = "python3";
   uint64_t seed = 0;
   bool seed_given = false;
   bool model_only = false;
+  bool normalize = true;
   uint64_t budget = 0;
 };
 
@@ -81,7 +90,9 @@ std::string root_dir() {
   std::fprintf(stderr, "npa_sim: %s\n", message);
   std::fprintf(stderr,
                "usage: npa_sim --scene NAME|FILE [--laws SET] [--seed N] [--dump DIR] [--model-only]\n"
-               "               [--law-file FILE] [--laws-script FILE] [--python EXE] [--budget CYCLES]\n");
+               "               [--no-normalize] [--law-file FILE] [--law-cache DIR] [--laws-script FILE]\n"
+               "               [--python EXE]\n"
+               "               [--budget CYCLES]\n");
   std::exit(2);
 }
 
@@ -104,6 +115,8 @@ Options parse_options(int argc, char** argv) {
       options.dump = value();
     } else if (key == "--law-file") {
       options.law_file = value();
+    } else if (key == "--law-cache") {
+      options.law_cache = value();
     } else if (key == "--laws-script") {
       options.laws_script = value();
     } else if (key == "--python") {
@@ -112,6 +125,8 @@ Options parse_options(int argc, char** argv) {
       options.budget = std::strtoull(value().c_str(), nullptr, 0);
     } else if (key == "--model-only") {
       options.model_only = true;
+    } else if (key == "--no-normalize") {
+      options.normalize = false;
     } else if (key == "--help" || key == "-h") {
       usage("help");
     } else {
@@ -168,6 +183,33 @@ std::vector<int> bandpass_taps(double low_mhz, double high_mhz, double sample_ra
 }
 
 // LAWS
+void make_directory(const std::string& path) {
+  if (path.empty()) return;
+  if (mkdir(path.c_str(), 0775) != 0 && errno != EEXIST) throw std::runtime_error("cannot make " + path);
+}
+
+bool read_whole(const std::string& path, std::string* text) {
+  std::ifstream in(path, std::ios::binary);
+  if (!in) return false;
+  std::ostringstream buffer;
+  buffer << in.rdbuf();
+  *text = buffer.str();
+  return true;
+}
+
+bool write_whole(const std::string& path, const std::string& text) {
+  std::ofstream out(path, std::ios::binary | std::ios::trunc);
+  out << text;
+  return static_cast<bool>(out.flush());
+}
+
+// FNV-1a, so that a cache key stays the same across compilers and runs.
+uint64_t text_hash(const std::string& text) {
+  uint64_t hash = 0xCBF29CE484222325ull;
+  for (unsigned char c : text) hash = (hash ^ c) * 0x100000001B3ull;
+  return hash;
+}
+
 LawTable make_laws(const Scene& scene, const Options& options, const BuildConfig& build, double sample_rate,
                    double lag, double fir_excess, std::string* law_path) {
   if (!options.law_file.empty()) {
@@ -197,11 +239,37 @@ LawTable make_laws(const Scene& scene, const Options& options, const BuildConfig
     } else {
       command << " --range " << scene.range_near << ":" << scene.range_far;
     }
-    command << " " << found->second << " --out " << quote(*law_path);
-    std::printf("laws: %s\n", command.str().c_str());
-    std::fflush(stdout);
-    const int status = std::system(command.str().c_str());
-    if (status != 0) throw std::runtime_error("model/laws.py failed");
+    if (!options.normalize) command << " --no-normalize";
+    command << " " << found->second;
+
+    // A cached table is keyed by the whole command and the script's text, so an
+    // edit of laws.py or of any argument makes a new entry.
+    std::string cached;
+    if (!options.law_cache.empty()) {
+      std::string script;
+      if (!read_whole(options.laws_script, &script)) throw std::runtime_error("cannot read " + options.laws_script);
+      char key[32];
+      std::snprintf(key, sizeof key, "%016" PRIx64, text_hash(command.str() + "\n" + script));
+      make_directory(options.law_cache);
+      cached = options.law_cache + "/" + key + ".txt";
+    }
+    std::string text;
+    if (!cached.empty() && read_whole(cached, &text)) {
+      std::printf("laws: %s (cached in %s)\n", command.str().c_str(), cached.c_str());
+      if (!write_whole(*law_path, text)) throw std::runtime_error("cannot write " + *law_path);
+    } else {
+      command << " --out " << quote(*law_path);
+      std::printf("laws: %s\n", command.str().c_str());
+      std::fflush(stdout);
+      const int status = std::system(command.str().c_str());
+      if (status != 0) throw std::runtime_error("model/laws.py failed");
+      // Written under a temporary name and renamed, so that a scene running
+      // beside this one never reads half a table.
+      if (!cached.empty() && read_whole(*law_path, &text)) {
+        const std::string partial = cached + "." + std::to_string(getpid());
+        if (write_whole(partial, text)) std::rename(partial.c_str(), cached.c_str());
+      }
+    }
   }
   LawTable table = load_law_table(*law_path, build.nch);
   for (const Law& law : table.laws) {
@@ -304,11 +372,6 @@ uint32_t threshold_code(double db) {
 }
 
 // OUTPUT FILES
-void make_directory(const std::string& path) {
-  if (path.empty()) return;
-  if (mkdir(path.c_str(), 0775) != 0 && errno != EEXIST) throw std::runtime_error("cannot make " + path);
-}
-
 const char* kind_name(ReflectorKind kind) {
   switch (kind) {
     case ReflectorKind::kPoint:
@@ -320,36 +383,14 @@ const char* kind_name(ReflectorKind kind) {
   }
 }
 
-int run(const Options& options) {
-  BuildConfig build;
-  build.nch = NPA_NCH;
-  build.cps = NPA_CPS;
-  build.nbeam = NPA_NBEAM;
-  build.adc_w = NPA_ADC_W;
-  build.dly_depth = NPA_DLY_DEPTH;
-  build.nlaw = NPA_NLAW;
-
-  Scene scene = load_scene(scene_path(options.scene));
-  const uint64_t seed = options.seed_given ? options.seed : scene.seed;
-  const double sample_rate = scene.sample_rate > 0 ? scene.sample_rate : kClockHz / build.cps;
-  make_directory(options.dump);
-  std::printf("scene %s, build NCH=%d NBEAM=%d CLK_PER_SAMPLE=%d ADC_W=%d DLY_DEPTH=%d NLAW=%d, seed %" PRIu64 "%s\n",
-              scene.name.c_str(), build.nch, build.nbeam, build.cps, build.adc_w, build.dly_depth, build.nlaw, seed,
-              options.model_only ? ", model only" : "");
-
+Checks run_level(const Options& options, const Scene& scene, const BuildConfig& build, const LawTable& table,
+                 double sample_rate, double fir_excess, uint64_t seed, double level, const std::string& dump) {
   EchoSynth synth(scene, build.nch, build.cps, build.adc_w, sample_rate, seed);
-  const bool bandpass = scene.fir_high > 0;
-  const double fir_excess = bandpass ? 0.5 : 0.0;
-  std::string law_path;
-  const LawTable table =
-      make_laws(scene, options, build, sample_rate, synth.lag_samples(), fir_excess, &law_path);
-  if (std::fabs(table.sample_rate - sample_rate) > 1.0 || std::fabs(table.velocity - scene.velocity) > 1e-6 ||
-      std::fabs(table.pitch - scene.pitch) > 1e-6 || table.elements != synth.elements()) {
-    throw std::runtime_error("law table geometry differs from the scene");
-  }
+  const bool bandpass = fir_excess > 0;
+  const int roll = npa::roll(build.cps);
   const int start = scene.start_delay >= 0 ? scene.start_delay : table.start_delay;
   const int length = scene.record_length > 0 ? scene.record_length : table.record_length;
-  if (start < npa::kStartMin || length < npa::kRecLenMin || length > npa::kRecLenMax) {
+  if (start < npa::start_min(build.cps) || length < npa::kRecLenMin || length > npa::kRecLenMax) {
     throw std::runtime_error("start delay or record length outside the register range");
   }
 
@@ -403,6 +444,20 @@ int run(const Options& options) {
     }
   }
 
+  // A reflector whose gate would leave the record cannot be measured, so the
+  // scene does not fit this build.
+  for (const Target& target : targets) {
+    const Reflector& reflector = scene.reflectors[target.reflector];
+    const double width = reflector.gate_width > 0 ? reflector.gate_width : scene.gate_width;
+    if (reflector.kind != ReflectorKind::kBackwall &&
+        (target.expected < width / 2 || target.expected > length - 1 - width / 2)) {
+      throw std::runtime_error("reflector " + (reflector.label.empty() ? std::to_string(target.reflector + 1)
+                                                                       : reflector.label) +
+                               " at record sample " + format("%.0f", target.expected) +
+                               " lies outside the record of " + std::to_string(length) + " samples");
+    }
+  }
+
   // LAW WORDS
   std::set<int> written;
   for (const SequenceEntry& entry : entries) {
@@ -451,6 +506,9 @@ int run(const Options& options) {
                          uint32_t(build.adc_w) << 16;
   const uint32_t want1 = uint32_t(build.dly_depth) | uint32_t(build.nlaw) << 16;
   checks.check(param0 == want0 && param1 == want1, "PARAM0 or PARAM1 does not describe the build");
+  const uint32_t param2 = bench.read(NPA_PARAM2, true);
+  const uint32_t want2 = uint32_t(roll) | uint32_t(npa::hil_coefs(build.cps)) << 8;
+  checks.check(param2 == want2, "PARAM2 does not give the roll and Hilbert length of the build");
 
   // LAW MEMORY, AS FIRMWARE WRITES IT
   int refused = 0;
@@ -491,6 +549,9 @@ int run(const Options& options) {
   put(NPA_MODE, scene.envelope ? 1 : 0);
   put(NPA_DC_SHIFT, scene.dc_shift);
   if (scene.norm_shift >= 0) put(NPA_NORM_SHIFT, scene.norm_shift);
+  // At CLK_PER_SAMPLE 2 and 3 firmware sets a fit span of 8 unless the scene names one.
+  const int fit_span_log2 = scene.fit_span_log2 >= 0 ? scene.fit_span_log2 : build.cps <= 3 ? 3 : -1;
+  if (fit_span_log2 >= 0) put(NPA_FIT_SPAN, fit_span_log2);
   put(NPA_PULSE_WIDTH, scene.pulse_width);
   if (bandpass) {
     const std::vector<int> taps = bandpass_taps(scene.fir_low, scene.fir_high, sample_rate);
@@ -523,7 +584,7 @@ int run(const Options& options) {
 
   // ACQUISITION
   const uint32_t shortest = npa::kTSetup + build.nbeam +
-                            uint32_t(start + length + npa::kRoll + npa::kDMin) * uint32_t(build.cps);
+                            uint32_t(start + length + roll + npa::kDMin) * uint32_t(build.cps);
   const uint32_t period = shortest + 16;
   bench.start_strobes();
   for (int i = 0; i < 64 * build.cps; i++) bench.tick();
@@ -578,13 +639,13 @@ int run(const Options& options) {
   checks.check(bench.read(NPA_CNT_OVERRUN, false) == 0, "triggers were lost at a period above the shortest");
 
   // FIGURES
-  FILE* rf_file = options.dump.empty() ? nullptr : std::fopen((options.dump + "/rf_error.csv").c_str(), "w");
-  FILE* tof_file = options.dump.empty() ? nullptr : std::fopen((options.dump + "/tof.csv").c_str(), "w");
-  FILE* rec_file = options.dump.empty() ? nullptr : std::fopen((options.dump + "/records.csv").c_str(), "w");
-  FILE* gate_file = options.dump.empty() ? nullptr : std::fopen((options.dump + "/gates.csv").c_str(), "w");
-  FILE* beam_file = options.dump.empty() ? nullptr : std::fopen((options.dump + "/beams.csv").c_str(), "w");
-  if (!options.dump.empty() && !(rf_file && tof_file && rec_file && gate_file && beam_file)) {
-    throw std::runtime_error("cannot write into " + options.dump);
+  FILE* rf_file = dump.empty() ? nullptr : std::fopen((dump + "/rf_error.csv").c_str(), "w");
+  FILE* tof_file = dump.empty() ? nullptr : std::fopen((dump + "/tof.csv").c_str(), "w");
+  FILE* rec_file = dump.empty() ? nullptr : std::fopen((dump + "/records.csv").c_str(), "w");
+  FILE* gate_file = dump.empty() ? nullptr : std::fopen((dump + "/gates.csv").c_str(), "w");
+  FILE* beam_file = dump.empty() ? nullptr : std::fopen((dump + "/beams.csv").c_str(), "w");
+  if (!dump.empty() && !(rf_file && tof_file && rec_file && gate_file && beam_file)) {
+    throw std::runtime_error("cannot write into " + dump);
   }
   if (rf_file) std::fprintf(rf_file, "shot,beam,law,error_db,source\n");
   if (rec_file) std::fprintf(rec_file, "shot,beam,law,entry,index,value\n");
@@ -610,22 +671,35 @@ int run(const Options& options) {
                      static_cast<int16_t>(record.samples[k]));
       }
     }
-    if (!trace || static_cast<int>(trace->exact.size()) < length + 2 * npa::kRoll) {
+    if (!trace || static_cast<int>(trace->exact.size()) < length + 2 * roll) {
       checks.fail("no double-precision beam for shot " + std::to_string(record.shot) + " beam " +
                   std::to_string(record.beam));
       continue;
     }
     if (beam_file) {
       for (size_t k = 0; k < trace->exact.size(); k++) {
-        std::fprintf(beam_file, "%d,%d,%d,%d,%d,%.4f\n", record.shot, record.beam, law, int(k) - npa::kRoll,
+        std::fprintf(beam_file, "%d,%d,%d,%d,%d,%.4f\n", record.shot, record.beam, law, int(k) - roll,
                      trace->fixed[k], trace->exact[k]);
       }
     }
+    // Under the NORM bit the chain, and so the record, carries x, the weighted
+    // mean of the lanes, which the double-precision beam gives through W.
+    const bool normalized = trace->normalize;
+    if (normalized && (trace->input.size() < trace->exact.size() || trace->wsum.size() < trace->exact.size())) {
+      checks.fail("no weight sum or chain input for shot " + std::to_string(record.shot) + " beam " +
+                  std::to_string(record.beam));
+      continue;
+    }
     double squares = 0.0;
     for (int n = 0; n < length; n++) {
-      const double exact = trace->exact[n + npa::kRoll];
+      double exact = trace->exact[n + roll];
+      double fixed = trace->fixed[n + roll];
+      if (normalized) {
+        const uint32_t weight = trace->wsum[n + roll];
+        exact = weight ? std::ldexp(exact, 10 + trace->norm_shift) / weight : 0.0;
+        fixed = trace->input[n + roll];
+      }
       if (std::fabs(exact) >= (1 << 21)) saturated = true;
-      double fixed = trace->fixed[n + npa::kRoll];
       if (identity && !options.model_only) {
         fixed = n < static_cast<int>(record.samples.size()) ? double(static_cast<int16_t>(record.samples[n])) * kBeamFraction
                                                             : 0.0;
@@ -712,11 +786,18 @@ int run(const Options& options) {
     } else {
       const double fraction = double(within) / measured;
       const bool good = fraction >= kTofTarget;
-      std::printf("Time of flight: %d of %d point reflectors within 1/8 sample (%.1f%%), target 95%%: %s\n", within,
-                  measured, 100.0 * fraction, good ? "PASS" : "FAIL");
-      // The target is over the point reflectors of every scene, so scene-test
-      // adds these counts up and judges the total.
-      std::printf("tof-count: %d %d\n", within, measured);
+      if (level == 0.0) {
+        std::printf("Time of flight: %d of %d point reflectors within 1/8 sample (%.1f%%), target 95%%: %s\n", within,
+                    measured, 100.0 * fraction, good ? "PASS" : "FAIL");
+      } else {
+        std::printf("Time of flight at %+.0f dB: %d of %d point reflectors within 1/8 sample (%.1f%%)\n", level, within,
+                    measured, 100.0 * fraction);
+      }
+      // The target is over the point reflectors of every scene at their own
+      // level, so scene-test adds these counts up and judges the total. The
+      // other levels are reported on their own.
+      if (level == 0.0) std::printf("tof-count: %d %d\n", within, measured);
+      std::printf("tof-level: %+.0f %d %d\n", level, within, measured);
     }
   }
   for (FILE* file : {rf_file, tof_file, rec_file, gate_file, beam_file}) {
@@ -727,11 +808,60 @@ int run(const Options& options) {
   if (synth.clipped() > 0) std::printf("note: %" PRIu64 " ADC samples clipped\n", synth.clipped());
   std::printf("%" PRIu64 " cycles (%" PRIu64 " of set-up), %zu shots, %zu records, %zu gate results\n",
               bench.cycle(), setup_cycles, bench.shots().size(), bench.records().size(), bench.gate_results().size());
-  if (options.dump.empty() && options.law_file.empty()) std::remove(law_path.c_str());
-  std::printf("%" PRIu64 " passed, %" PRIu64 " failed\n", checks.passed(), checks.failed());
-  return checks.failed() == 0 ? 0 : 1;
+  return checks;
 }
 
+int run(const Options& options) {
+  BuildConfig build;
+  build.nch = NPA_NCH;
+  build.cps = NPA_CPS;
+  build.nbeam = NPA_NBEAM;
+  build.adc_w = NPA_ADC_W;
+  build.dly_depth = NPA_DLY_DEPTH;
+  build.nlaw = NPA_NLAW;
+
+  Scene scene = load_scene(scene_path(options.scene));
+  const uint64_t seed = options.seed_given ? options.seed : scene.seed;
+  const double sample_rate = scene.sample_rate > 0 ? scene.sample_rate : kClockHz / build.cps;
+  make_directory(options.dump);
+  std::printf("scene %s, build NCH=%d NBEAM=%d CLK_PER_SAMPLE=%d ADC_W=%d DLY_DEPTH=%d NLAW=%d, seed %" PRIu64 "%s\n",
+              scene.name.c_str(), build.nch, build.nbeam, build.cps, build.adc_w, build.dly_depth, build.nlaw, seed,
+              options.model_only ? ", model only" : "");
+
+  // The laws depend on the geometry and the pulse only, so every level shares them.
+  const EchoSynth nominal(scene, build.nch, build.cps, build.adc_w, sample_rate, seed);
+  const double fir_excess = scene.fir_high > 0 ? 0.5 : 0.0;
+  std::string law_path;
+  const LawTable table =
+      make_laws(scene, options, build, sample_rate, nominal.lag_samples(), fir_excess, &law_path);
+  if (std::fabs(table.sample_rate - sample_rate) > 1.0 || std::fabs(table.velocity - scene.velocity) > 1e-6 ||
+      std::fabs(table.pitch - scene.pitch) > 1e-6 || table.elements != nominal.elements()) {
+    throw std::runtime_error("law table geometry differs from the scene");
+  }
+
+  // ECHO LEVELS
+  // Every level runs the whole scene again from reset, on the same seed, with
+  // every reflector moved by that many dB.
+  uint64_t passed = 0;
+  uint64_t failed = 0;
+  const bool stepped = scene.levels.size() > 1;
+  for (const double level : scene.levels) {
+    Scene shifted = scene;
+    for (Reflector& reflector : shifted.reflectors) reflector.amplitude += level;
+    std::string dump = options.dump;
+    if (stepped) {
+      std::printf("=== echo level %+.0f dB\n", level);
+      if (!dump.empty()) dump += "/level" + format("%+.0f", level);
+    }
+    make_directory(dump);
+    const Checks checks = run_level(options, shifted, build, table, sample_rate, fir_excess, seed, level, dump);
+    passed += checks.passed();
+    failed += checks.failed();
+  }
+  if (options.dump.empty() && options.law_file.empty()) std::remove(law_path.c_str());
+  std::printf("%" PRIu64 " passed, %" PRIu64 " failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
 }  // namespace
 }  // namespace npa_sim
 

@@ -169,6 +169,14 @@ void apply(Scene& scene, const std::string& key, const std::string& value) {
     scene.dc_shift = integer(value);
   } else if (key == "norm_shift") {
     scene.norm_shift = integer(value);
+  } else if (key == "fit_span") {
+    const int span = integer(value);
+    if (span != 1 && span != 2 && span != 4 && span != 8) throw std::runtime_error("fit_span is 1, 2, 4 or 8");
+    scene.fit_span_log2 = span == 1 ? 0 : span == 2 ? 1 : span == 4 ? 2 : 3;
+  } else if (key == "levels") {
+    scene.levels.clear();
+    for (const std::string& word : words) scene.levels.push_back(number(word));
+    if (scene.levels[0] != 0.0) throw std::runtime_error("levels start with 0, the scene's own level");
   } else if (key == "pulse_width") {
     scene.pulse_width = integer(value);
   } else if (key == "tcg") {

@@ -56,6 +56,7 @@ struct Scene {
   bool envelope = false;
   int dc_shift = 0;
   int norm_shift = -1;
+  int fit_span_log2 = -1;  // -1 keeps the reset span
   int pulse_width = 8;
   double tcg_ramp_db = 0.0;
   double fir_low = 0.0;  // MHz, 0 keeps the reset delay line
@@ -74,6 +75,7 @@ struct Scene {
   double ready_record = 0.8;
   double ready_gate = 0.8;
   uint64_t seed = 1;
+  std::vector<double> levels{0.0};  // echo level steps in dB, the first is the scene's own
 
   std::vector<Reflector> reflectors;
 };

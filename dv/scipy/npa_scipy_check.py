@@ -2,6 +2,8 @@
 """Compare the model's fixed-point echo chain with SciPy in double precision."""
 
 import argparse
+import pathlib
+import re
 import subprocess
 import sys
 
@@ -9,10 +11,28 @@ import numpy as np
 import scipy.signal
 
 # SPECIFICATION NUMBERS
-ROLL = 47
-CHAIN_LEAD = 31  # Ir[n] = y[n + 31]
+CHAIN_LEAD = 31  # Ir[n] = y[n + 31] at every CLK_PER_SAMPLE
 FIR_TAPS = 64
-SAMPLE_RATE_MHZ = 96.0  # frequencies are given at 96 MSPS, the chain works in samples
+CORE_CLOCK_MHZ = 384.0
+HILBERT_LOW_MHZ = 3.0
+HILBERT_HIGH = 0.45  # of the sample rate
+HILBERT_TOLERANCE = 0.01
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+
+
+def hilbert_coefficients(cps):
+    count = 8
+    while count * cps < 64:
+        count *= 2
+    return count
+
+
+def roll(cps):
+    return 32 + 2 * hilbert_coefficients(cps) - 1
+
+
+def sample_rate_mhz(cps):
+    return CORE_CLOCK_MHZ / cps
 
 # LIMITS
 # Errors are RMS over the record without 64 samples at either end. The
@@ -20,9 +40,9 @@ SAMPLE_RATE_MHZ = 96.0  # frequencies are given at 96 MSPS, the chain works in s
 # below the peak of the SciPy envelope.
 EDGE = 64
 COMPRESSION_LIMIT_LSB = 0.35
-ENVELOPE_LIMIT_DB = {"chirp": -36.0, "bandpass": -55.0, "burst": -55.0, "burst 5 MHz": None}
 WIDTH_MARGIN = 1.10  # compressed -6 dB width against SciPy's
 SEEDS_PER_CASE = 3
+ECHO_LIMIT_DB = -60.0
 
 
 def run_model(driver, commands):
@@ -51,23 +71,87 @@ def run_model(driver, commands):
     return shots
 
 
+# DEFAULT HILBERT TABLES
+# The generated package and the model's header must hold the same tables, and
+# each must keep the magnitude response within the tolerance from 3 MHz to 0.45
+# of the sample rate at every CLK_PER_SAMPLE that uses it.
+def package_tables():
+    text = (ROOT / "rtl" / "npa_hilbert_pkg.sv").read_text(encoding="utf-8")
+    tables = {}
+    for count, values in re.findall(r"HilTable(\d+)\s*\[\s*\d+\s*\]\s*=\s*'\{([^}]*)\}", text):
+        tables[int(count)] = [int(value) for value in re.findall(r"16'sd(-?\d+)", values)]
+    return tables
+
+
+def header_tables():
+    text = (ROOT / "model" / "npa_hilbert_table.h").read_text(encoding="utf-8")
+    tables = {}
+    for count, values in re.findall(r"case\s+(\d+):\s*return\s*\{([^}]*)\}", text):
+        tables[int(count)] = [int(value) for value in values.split(",")]
+    return tables
+
+
+def hilbert_taps(coefficients):
+    """Impulse response of H[n] = sum q_m (y[n-D-m] - y[n-D+m]), index k for y[n-k]."""
+    count = len(coefficients)
+    centre = 2 * count - 1
+    taps = np.zeros(4 * count - 1)
+    for k, q in enumerate(coefficients):
+        m = 2 * k + 1
+        taps[centre + m] = q / 32768
+        taps[centre - m] = -q / 32768
+    return taps
+
+
+def hilbert_check():
+    lines = []
+    failures = []
+    package = package_tables()
+    header = header_tables()
+    for cps in range(2, 9):
+        count = hilbert_coefficients(cps)
+        table = package.get(count)
+        if table is None or len(table) != count:
+            failures.append(f"CLK_PER_SAMPLE {cps}: no {count}-coefficient table in the package")
+            continue
+        if header.get(count) != table:
+            failures.append(f"CLK_PER_SAMPLE {cps}: the model's {count}-coefficient table differs from the package")
+        rate = sample_rate_mhz(cps)
+        band = np.linspace(HILBERT_LOW_MHZ, HILBERT_HIGH * rate, 4096)
+        _, response = scipy.signal.freqz(hilbert_taps(table), worN=band, fs=rate)
+        error = np.abs(np.abs(response) - 1.0)
+        worst = float(error.max())
+        at = float(band[int(np.argmax(error))])
+        lines.append(f"hilbert CPS {cps} ({rate:.0f} MSPS, N_H {count:2d}): magnitude within {100 * worst:.3f}% "
+                     f"from {HILBERT_LOW_MHZ:.0f} to {HILBERT_HIGH * rate:.1f} MHz, worst at {at:.2f} MHz")
+        if worst > HILBERT_TOLERANCE:
+            failures.append(f"CLK_PER_SAMPLE {cps}: Hilbert magnitude error {100 * worst:.3f}%, limit "
+                            f"{100 * HILBERT_TOLERANCE:.0f}%")
+    return lines, failures
+
+
 # STIMULUS
-def chirp(length, start_mhz, stop_mhz):
+# Frequencies are in MHz and times in samples of the case's rate.
+def chirp(length, start_mhz, stop_mhz, rate):
     m = np.arange(length)
-    f0 = start_mhz / SAMPLE_RATE_MHZ
-    f1 = stop_mhz / SAMPLE_RATE_MHZ
+    f0 = start_mhz / rate
+    f1 = stop_mhz / rate
     return np.cos(2 * np.pi * (f0 * m + (f1 - f0) * m * m / (2 * length)))
 
 
-def burst(t, centre, sigma, mhz, phase):
+def burst(t, centre, sigma, mhz, phase, rate):
     x = t - centre
-    return np.exp(-0.5 * (x / sigma) ** 2) * np.cos(2 * np.pi * mhz / SAMPLE_RATE_MHZ * x + phase)
+    return np.exp(-0.5 * (x / sigma) ** 2) * np.cos(2 * np.pi * mhz / rate * x + phase)
 
 
-def bandpass(low_mhz, high_mhz):
-    taps = scipy.signal.firwin(FIR_TAPS, [low_mhz, high_mhz], pass_zero=False, window="hamming",
-                               fs=SAMPLE_RATE_MHZ)
-    centre = (low_mhz + high_mhz) / 2 / SAMPLE_RATE_MHZ
+def gaussian_sigma(mhz, bandwidth, rate):
+    """Envelope sigma in samples of a pulse whose spectrum halves at the -6 dB bandwidth edges."""
+    return np.sqrt(2 * np.log(2)) / (np.pi * bandwidth * mhz) * rate
+
+
+def bandpass(low_mhz, high_mhz, rate):
+    taps = scipy.signal.firwin(FIR_TAPS, [low_mhz, high_mhz], pass_zero=False, window="hamming", fs=rate)
+    centre = (low_mhz + high_mhz) / 2 / rate
     gain = abs(np.exp(-2j * np.pi * centre * np.arange(FIR_TAPS)) @ taps)
     return taps / gain
 
@@ -94,23 +178,27 @@ def delay_taps():
     a = np.zeros(32, dtype=int)
     b = np.zeros(32, dtype=int)
     a[31] = b[31] = 16384
-    return a, b
+    ideal = np.zeros(FIR_TAPS)
+    ideal[31] = 1.0
+    return a, b, ideal
 
 
 # CASES
+# Each case gives its rate (CLK_PER_SAMPLE), its record length and the limit of
+# its RMS envelope error in dB below the peak.
 START = 120
-LENGTH = 512
 
 
-def positions():
-    return np.arange(START + LENGTH + 200) - START
+def positions(length):
+    return np.arange(START + length + 200) - START
 
 
 def chirp_case(rng):
-    reference = chirp(FIR_TAPS, 2.0, 8.0)
+    rate = sample_rate_mhz(4)
+    reference = chirp(FIR_TAPS, 2.0, 8.0, rate)
     ideal = reference[::-1] * 4096 / 32768
     a, b = fir_pairs(ideal)
-    t = positions()
+    t = positions(512)
     waveform = np.zeros(len(t))
     lone = 330 + int(rng.integers(0, 20))
     for first, amplitude in ((150, 3000.0), (175, 1500.0), (lone, 3000.0)):
@@ -119,43 +207,53 @@ def chirp_case(rng):
 
 
 def bandpass_case(rng):
-    ideal = bandpass(6.0, 14.0)
+    rate = sample_rate_mhz(4)
+    ideal = bandpass(6.0, 14.0, rate)
     a, b = fir_pairs(ideal)
-    t = positions()
+    t = positions(512)
     waveform = np.zeros(len(t))
     for centre in (140, 260, 380):
-        waveform += 4000.0 * burst(t, centre + rng.uniform(0, 1), 6.0, 10.0,
-                                   rng.uniform(0, 2 * np.pi))
-    waveform += 3000.0 * burst(t, 320.0, 12.0, 1.5, 0.0)
+        waveform += 4000.0 * burst(t, centre + rng.uniform(0, 1), 6.0, 10.0, rng.uniform(0, 2 * np.pi), rate)
+    waveform += 3000.0 * burst(t, 320.0, 12.0, 1.5, 0.0, rate)
     return dict(a=a, b=b, waveform=waveform, ideal=ideal, width_at=None)
 
 
-def burst_case(rng, carriers):
-    a, b = delay_taps()
-    ideal = np.zeros(FIR_TAPS)
-    ideal[31] = 1.0
-    t = positions()
+def burst_case(rng, carriers, cps=4, spacing=100):
+    rate = sample_rate_mhz(cps)
+    a, b, ideal = delay_taps()
+    length = 4 * spacing + 112
+    t = positions(length)
     waveform = np.zeros(len(t))
-    for centre, (mhz, sigma) in zip((130, 230, 330, 420), carriers):
-        waveform += 4000.0 * burst(t, centre + rng.uniform(0, 1), sigma, mhz,
-                                   rng.uniform(0, 2 * np.pi))
+    for k, (mhz, sigma) in enumerate(carriers):
+        centre = 30 + spacing * (k + 1) + rng.uniform(0, 1)
+        waveform += 4000.0 * burst(t, centre, sigma, mhz, rng.uniform(0, 2 * np.pi), rate)
     return dict(a=a, b=b, waveform=waveform, ideal=ideal, width_at=None)
 
 
-CASES = {
-    "chirp": chirp_case,
-    "bandpass": bandpass_case,
-    "burst": lambda rng: burst_case(rng, ((8.0, 8.0), (10.0, 6.0), (12.0, 5.0), (16.0, 4.0))),
-    "burst 5 MHz": lambda rng: burst_case(rng, ((5.0, 12.0),) * 4),
-}
+def echo_case(cps):
+    """Four 5 MHz Gaussian echoes of 50% bandwidth at the rate of the given CLK_PER_SAMPLE."""
+    sigma = gaussian_sigma(5.0, 0.5, sample_rate_mhz(cps))
+    spacing = int(np.ceil(8 * sigma))
+    return lambda rng: burst_case(rng, ((5.0, sigma),) * 4, cps, spacing)
 
 
-def commands_for(case, seed):
-    lines = ["config 16 4 1 16 1024 256", f"reg START_DELAY {START}", f"reg REC_LEN {LENGTH}",
+CASES = [
+    # name, make, cps, envelope limit (dB below the peak)
+    ("chirp", chirp_case, 4, -36.0),
+    ("bandpass", bandpass_case, 4, -55.0),
+    ("burst", lambda rng: burst_case(rng, ((8.0, 8.0), (10.0, 6.0), (12.0, 5.0), (16.0, 4.0))), 4, -55.0),
+    ("echo 5 MHz", echo_case(4), 4, ECHO_LIMIT_DB),
+    ("echo 5 MHz", echo_case(2), 2, ECHO_LIMIT_DB),
+    ("echo 5 MHz", echo_case(8), 8, ECHO_LIMIT_DB),
+]
+
+
+def commands_for(case, cps, seed):
+    length = len(case["waveform"]) - START - 200
+    lines = [f"config 16 {cps} 1 16 1024 256", f"reg START_DELAY {START}", f"reg REC_LEN {length}",
              f"noise 2.0 {seed}"]
     lines += [f"fir {j} {case['a'][j]} {case['b'][j]}" for j in range(32)]
-    lines.append(f"adc {len(case['waveform'])} " + " ".join(f"{value:.3f}"
-                                                          for value in case["waveform"]))
+    lines.append(f"adc {len(case['waveform'])} " + " ".join(f"{value:.3f}" for value in case["waveform"]))
     for mode in (0, 1):
         lines += [f"reg MODE {mode}", "shot"]
     return lines
@@ -180,23 +278,24 @@ def half_width(envelope, around):
     return last - first + 1
 
 
-def compare(case, driver, seed):
-    shots = run_model(driver, commands_for(case, seed))
+def compare(case, cps, driver, seed):
+    shots = run_model(driver, commands_for(case, cps, seed))
     if len(shots) != 2:
         raise RuntimeError("the model driver returned the wrong number of shots")
     rf_shot, envelope_shot = shots
     if not np.array_equal(rf_shot["beam"], envelope_shot["beam"]):
         raise RuntimeError("the two shots saw different beam samples")
+    length = len(case["waveform"]) - START - 200
+    lead = roll(cps)
     beam = rf_shot["beam"].astype(float)
-    if len(beam) != LENGTH + 2 * ROLL:
-        raise RuntimeError("beam trace of the wrong length")
+    if len(beam) != length + 2 * lead:
+        raise RuntimeError(f"beam trace of {len(beam)} samples, expected {length + 2 * lead}")
 
-    # Record sample n is chain index n + 31, at beam array index n + 31 + 47.
+    # Record sample n is chain index n + 31, at beam array index n + 31 + R.
     taps = programmed_taps(case["a"], case["b"])
     chain = scipy.signal.correlate(beam, taps[::-1], mode="full", method="direct")[:len(beam)]
-    ideal_chain = scipy.signal.correlate(beam, case["ideal"][::-1], mode="full",
-                                         method="direct")[:len(beam)]
-    index = np.arange(LENGTH) + CHAIN_LEAD + ROLL
+    ideal_chain = scipy.signal.correlate(beam, case["ideal"][::-1], mode="full", method="direct")[:len(beam)]
+    index = np.arange(length) + CHAIN_LEAD + lead
     expected_rf = chain[index] / 64
     expected_ideal = ideal_chain[index] / 64
     expected_envelope = np.abs(scipy.signal.hilbert(chain))[index] / 64
@@ -204,10 +303,10 @@ def compare(case, driver, seed):
     rf = rf_shot["record"].astype(np.int64)
     rf = np.where(rf >= 32768, rf - 65536, rf).astype(float)
     envelope = envelope_shot["record"].astype(float)
-    if len(rf) != LENGTH or len(envelope) != LENGTH:
+    if len(rf) != length or len(envelope) != length:
         raise RuntimeError("record of the wrong length")
 
-    inner = slice(EDGE, LENGTH - EDGE)
+    inner = slice(EDGE, length - EDGE)
     peak_rf = np.abs(expected_rf[inner]).max()
     peak_envelope = expected_envelope[inner].max()
     rf_error = (rf - expected_rf)[inner]
@@ -249,15 +348,14 @@ def main():
     args = parser.parse_args()
 
     self_check()
+    lines, failures = hilbert_check()
     rng = np.random.default_rng(args.seed)
-    lines = []
-    failures = []
-    for name, make_case in CASES.items():
-        runs = [compare(make_case(rng), args.driver, int(rng.integers(1 << 30)))
-                for _ in range(SEEDS_PER_CASE)]
+    for name, make_case, cps, limit in CASES:
+        runs = [compare(make_case(rng), cps, args.driver, int(rng.integers(1 << 30))) for _ in range(SEEDS_PER_CASE)]
         compression = worst(runs, "compression_lsb")
         envelope = worst(runs, "envelope_db")
-        line = (f"{name:12s} compression {compression:.3f} LSB RMS "
+        label = f"{name} at {sample_rate_mhz(cps):.0f} MSPS"
+        line = (f"{label:26s} compression {compression:.3f} LSB RMS "
                 f"({worst(runs, 'compression_db'):.1f} dB below the peak, "
                 f"{worst(runs, 'unrounded_db'):.1f} dB against unrounded taps), "
                 f"envelope {envelope:.1f} dB RMS ({worst(runs, 'envelope_max_db'):.1f} dB at most)")
@@ -267,14 +365,12 @@ def main():
         lines.append(line)
 
         if compression > COMPRESSION_LIMIT_LSB:
-            failures.append(f"{name}: compression error {compression:.3f} LSB RMS, limit "
-                            f"{COMPRESSION_LIMIT_LSB}")
-        limit = ENVELOPE_LIMIT_DB[name]
-        if limit is not None and envelope > limit:
-            failures.append(f"{name}: envelope error {envelope:.1f} dB, limit {limit} dB")
+            failures.append(f"{label}: compression error {compression:.3f} LSB RMS, limit {COMPRESSION_LIMIT_LSB}")
+        if envelope > limit:
+            failures.append(f"{label}: envelope error {envelope:.1f} dB, limit {limit} dB")
         for run in runs:
             if "model_width" in run and run["model_width"] > WIDTH_MARGIN * run["scipy_width"]:
-                failures.append(f"{name}: compressed width {run['model_width']} samples against "
+                failures.append(f"{label}: compressed width {run['model_width']} samples against "
                                 f"{run['scipy_width']} from SciPy")
 
     verdict = "FAIL scipy echo chain" if failures else "PASS scipy echo chain"
