@@ -3,7 +3,8 @@ Formal proofs
 
 We prove a small set of properties with SymbiYosys at small sizes: ordering
 and loss in the FIFOs, pairing and ordering on the register port, held beats on
-both streams, and the timing of the first shot after an arm. These are the
+both streams, the timing of the first shot after an arm, and the record framing
+and descriptor queue of the echo processing. These are the
 properties that random simulation breaks least often by chance, because they
 fail only when a full FIFO, a stall or a request meets another one in a
 particular cycle.
@@ -13,7 +14,8 @@ Every property is written twice from one checker module in ``formal/``. With
 that the proofs read. Otherwise it holds the same properties as concurrent
 assertions with the ``NPA_ASSERT`` macros, and the testbench binds it into the
 design. A checker sees only ports: the FIFO checker those of ``npa_fifo``, the
-others those of ``npa_top``. The tracking state (word counts, the marked word,
+record checker those of ``npa_post``, the gate queue checker those of
+``npa_gate``, and the others those of ``npa_top``. The tracking state (word counts, the marked word,
 open transactions, the shot phase) is shared by both forms, so the proof and the
 simulation check the same thing.
 
@@ -27,27 +29,40 @@ Running
 The time-out is 900 s inside SymbiYosys and ``FORMAL_LIMIT`` (1,200 s) around
 it, so that a loaded or smaller machine is slower but does not fail. The work
 folders and logs are under ``build/<config>/formal``. With ``-j8`` on 8 idle
-cores the whole run took 3 min 46 s. The top-level proofs spend about 80 s of
-that each on building their model.
+cores the run without the ``npa_post`` proofs took 3 min 46 s. The top-level
+proofs spend about 80 s of that each on building their model. The times in the
+table are those that the run prints, the solver time of each task. On 8 cores
+shared with other jobs (load 35 to 50) the whole run took 12 to 15 minutes, and
+a task can then reach the 900 s limit.
 
-========================= ======================================== =================== ========
-Proof                     Unit and size                            Kind                Time
-========================= ======================================== =================== ========
-``npa_fifo-flop2``        ``npa_fifo``, flops, depth 2, width 4    full proof (PDR)    1 s
-``npa_fifo-flop3``        ``npa_fifo``, flops, depth 3, width 4    full proof (PDR)    1 s
-``npa_fifo-ram4``         ``npa_fifo``, RAM, depth 4, width 4      full proof (PDR)    1 s
-``npa_fifo-ram5``         ``npa_fifo``, RAM, depth 5, width 4      full proof (PDR)    3 s
-``npa_top-axil``          ``npa_top``, register port               bounded, depth 40   150 s
-``npa_top-stream``        ``npa_top``, both streams                bounded, depth 40   135 s
-``npa_top-stream_reach``  ``npa_top``, a record beat with TLAST    reached             85 s
-``npa_top-shot``          ``npa_top``, first shot after an arm     bounded, depth 128  220 s
-``npa_top-shot_reach``    ``npa_top``, the fire pulse              reached             160 s
-========================= ======================================== =================== ========
+========================== ====================================== ================== =====
+Proof                      Unit and size                          Kind               Time
+========================== ====================================== ================== =====
+``npa_fifo-flop2``         ``npa_fifo``, flops, depth 2, width 4  full proof (PDR)   1 s
+``npa_fifo-flop3``         ``npa_fifo``, flops, depth 3, width 4  full proof (PDR)   1 s
+``npa_fifo-ram4``          ``npa_fifo``, RAM, depth 4, width 4    full proof (PDR)   1 s
+``npa_fifo-ram5``          ``npa_fifo``, RAM, depth 5, width 4    full proof (PDR)   3 s
+``npa_top-axil``           ``npa_top``, register port             bounded, depth 40  150 s
+``npa_top-stream``         ``npa_top``, both streams              bounded, depth 40  135 s
+``npa_top-stream_reach``   ``npa_top``, a record beat with TLAST  reached            85 s
+``npa_top-shot``           ``npa_top``, first shot after an arm   bounded, depth 128 220 s
+``npa_top-shot_reach``     ``npa_top``, the fire pulse            reached            160 s
+``npa_post-beam1_frame``   ``npa_post``, ``NBEAM`` 1, framing     bounded, depth 36  176 s
+``npa_post-beam1_account`` ``npa_post``, ``NBEAM`` 1, accounting  bounded, depth 32  263 s
+``npa_post-beam2_frame``   ``npa_post``, ``NBEAM`` 2, framing     bounded, depth 32  122 s
+``npa_post-beam2_account`` ``npa_post``, ``NBEAM`` 2, accounting  bounded, depth 28  44 s
+``npa_post-beam1_reach``   ``npa_post``, a whole closing beat     reached            4 s
+``npa_post-beam1_trunc``   ``npa_post``, a truncated closing beat reached            6 s
+``npa_post-beam1_lost``    ``npa_post``, a lost record reported   reached            5 s
+========================== ====================================== ================== =====
 
-The two ``reach`` tasks assert that their event never happens and expect a
-counterexample. They show that the bounded proofs reach a delivered record beat
-(at step 6) and a fire pulse (at step 100), so that the stream and shot
-properties are not met only because nothing happened.
+The ``reach`` tasks, and ``trunc`` and ``lost``, assert that their event never
+happens and expect a counterexample. They show that the bounded proofs reach a
+delivered record beat (at step 6), a fire pulse (at step 100), and a closing
+beat of the marked record that is whole (at step 24) or truncated (at step 29),
+or the marked record counted as lost in a later closing beat (at step 22). So
+the stream, shot and framing properties are not met only because nothing
+happened.
 
 Top-level model
 ~~~~~~~~~~~~~~~
@@ -73,6 +88,43 @@ The environment is kept small:
   applied, then ``CMD.ARM``), and ADC strobes come at any time but at least
   ``CLK_PER_SAMPLE`` cycles apart;
 - ``trig_i`` and both ``tready`` inputs are free.
+
+Echo processing model
+~~~~~~~~~~~~~~~~~~~~~
+
+The ``npa_post`` proofs run the unit at ``CLK_PER_SAMPLE`` = 2 (R = 95) with
+``NBEAM`` = 1 and 2, fed by a free source of slots and descriptors in
+``formal/npa_post_formal.sv``. The output stage, the record stream FIFO, the
+magnitude stages and the TCG control are the RTL. We cut away the following:
+
+- The output FIFO holds 2 beats instead of 2,048. ``OutFifoDepth`` is a package
+  constant and no parameter of the unit, so the proof reads a copy of
+  ``npa_pkg`` with that one number changed. The FIFO itself is proved at depths
+  2 to 5 by the ``npa_fifo`` proofs, and a full FIFO is then two beats away.
+- The aperture-gain stage, the FIR, the Hilbert FIR and the square root are
+  replaced by stand-ins in ``formal/npa_post_stubs.sv`` that delay valid and tag
+  by one cycle and leave the data free. In the RTL each of them passes valid
+  and tag through a fixed shift register with no stall, so the stand-ins change
+  only when a slot reaches the output stage. This shortens the path from input
+  to stream by about 45 cycles, to about 15.
+- The TCG data outputs (gained and ungained envelope, output sample and its
+  decimation key) are free, so the proofs hold for any sample data.
+
+The source follows the slot issue of the sequencer:
+
+- a descriptor is pushed only while the unit holds fewer than two, counted out
+  at the items that leave toward the gates, and one descriptor is marked;
+- shots issue in the order of their descriptors, as groups of one slot of every
+  beam in consecutive cycles, with groups at least ``CLK_PER_SAMPLE`` cycles
+  apart;
+- a record runs from n = -R to n = L + R - 1. Ahead of slot n = R - 1, whose
+  output is record sample 0, the source may skip slots, which covers the leading
+  roll at little depth. From there on every slot is issued;
+- L is 1 to 6 and D is 1 to 16, held for the whole run;
+- an abort marker may come between groups while a descriptor is held, also
+  before the first slot of its shot, and a sweep-end marker between shots;
+- the ``tready`` input is free, and reset is asserted in the first cycle and
+  again at any time.
 
 Properties
 ----------
@@ -159,6 +211,92 @@ Property             Statement
                      skipped)
 ==================== =================================================================
 
+Record framing (``npa_rec_check``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checker counts, per beam, the records that entered the unit (a slot with
+``first``) and the records accounted at the stream, each by its own closing
+beat or by the LOST field of the next closing beat of its beam. It also follows
+one marked shot from its descriptor push. The record of that shot on the marked
+beam is the marked record. At its entry the checker notes how many records of
+the beam are still unaccounted, and so knows which later closing beat of the
+beam is its own, or that it was counted as lost. In the proofs the solver
+chooses the shot and the beam. In simulation the next descriptor is marked once
+the last marked record has been accounted, on beam ENTRY mod ``NBEAM``.
+
+======================= ==============================================================
+Property                Statement
+======================= ==============================================================
+``desc_no_overflow``    a descriptor is pushed only while fewer than two are held
+``desc_no_underflow``   the queue is popped only while a descriptor is held, at the
+                        input and at the items toward the gates
+``desc_slot_owner``     a data slot comes only while its shot's descriptor is held
+``desc_marker_shape``   an abort or sweep-end marker has neither ``first`` nor
+                        ``last`` set
+``rec_beam``            the BEAM of every beat is below ``NBEAM``
+``rec_start_once``      START is set exactly on the first beat of a beam after its
+                        previous closing beat, so a beam never has two starts
+                        without a closing beat between them
+``rec_one_law``         every beat of a record carries the LAW of its first beat
+``rec_flags``           ``tuser`` TRUNC is clear on data beats and equals TRUNC or
+                        ABORT of ``tdata`` on closing beats, and the zero fields
+                        are zero
+``rec_count_beats``     a closing beat follows exactly ceil(COUNT / 4) data beats
+``rec_no_invent``       a closing beat and its LOST count never account more
+                        records of the beam than have entered
+``rec_lost_counted``    the LOST fields delivered never add up to more than the
+                        ``ev_lost`` pulses
+``rec_trunc_counted``   the same for TRUNC closing beats and ``ev_trunc``
+``rec_mark_order``      the closing beat and the data beats of the marked record
+                        carry LAW and ENTRY of the marked descriptor, so the
+                        descriptor used is the oldest one held
+``rec_mark_ended``      the closing beat of the marked record comes only after
+                        its last slot or the abort marker of its shot
+``rec_mark_abort``      ABORT is set exactly when an abort marker ended the record
+``rec_mark_flags``      OVR and CLAMP come from the last slot, and are clear when
+                        the record was aborted
+``rec_mark_whole``      a closing beat without TRUNC or ABORT has COUNT =
+                        ceil(L / D)
+``rec_mark_progress``   the marked record is accounted within ``PROGRESS_LAT``
+                        cycles of ``tready`` after it ended, unless a lost record
+                        is still waiting to be reported
+``env_pop_once``        every end item of the last beam and every abort marker
+                        toward the gates follows a queue pop at the input, so the
+                        gates pop once per descriptor
+``env_pop_latency``     and it comes within ``ENV_LAT`` cycles, as does every
+                        sweep-end marker
+``env_end_forward``     a sweep-end marker toward the gates follows one at the
+                        input
+======================= ==============================================================
+
+The proofs hold these properties in two tasks per size, because one task with
+all of them took several times longer than both together. The framing task has
+the ``desc_`` and ``env_`` properties and ``rec_beam`` to ``rec_count_beats``,
+and the accounting task the others.
+
+Together these say that every record that enters leaves exactly once: whole
+(START on its first beat, all its data beats, a closing beat with TRUNC clear),
+truncated with its closing beat, or counted as lost, and never twice.
+``PROGRESS_LAT`` is 24 and ``ENV_LAT`` 20 in the proofs, where the stand-ins
+shorten the path. In simulation they are 4,096 and 255.
+
+Gate queue (``npa_gate_queue_check``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gate unit keeps its descriptors in an ``npa_fifo`` of depth 2, whose order
+is proved by ``npa_fifo-flop2`` and checked in simulation by the FIFO checker.
+This checker adds the queue contract at the unit's ports. An entry is counted
+free two cycles after the item that pops it arrives, which is when the FIFO
+takes a new push.
+
+=========================== ==========================================================
+Property                    Statement
+=========================== ==========================================================
+``gate_queue_no_overflow``  a descriptor is pushed only while fewer than two are held
+``gate_queue_no_underflow`` an end item of the last beam or an abort marker arrives
+                            only while a descriptor is held
+=========================== ==========================================================
+
 Readings of the specification
 -----------------------------
 
@@ -170,27 +308,53 @@ The specification leaves a few points open that the checkers need. We chose:
   a law memory read while a swap applies, took 17 cycles;
 - a command takes effect no later than the response of its write;
 - the register slave takes a lone read, or a write with AW and W together, in
-  the first cycle after the internal reset.
+  the first cycle after the internal reset;
+- a record enters ``npa_post`` with its slot that has ``first`` set, and a
+  record lost at the output stage is counted by ``ev_lost`` when it would have
+  started, before the LOST field of a later closing beat reports it;
+- the echo processing pops its queue where the tag leaves toward the gates, so a
+  descriptor is held there until the end item of the last beam or the abort
+  marker of its shot has left;
+- a sweep-end marker carries no descriptor, because the skipped entry that sends
+  it is never set up, so it pops neither queue;
+- the closing beat of an aborted record carries LAW and ENTRY of its own shot,
+  like every other closing beat.
 
 Simulation
 ----------
 
 ``formal/sva.f`` lists the checkers and ``formal/npa_bind.sv``, which binds the
-FIFO checker into every ``npa_fifo`` and the other three into ``npa_top``. The
+FIFO checker into every ``npa_fifo``, the record checker into ``npa_post``, the
+gate queue checker into ``npa_gate`` and the other three into ``npa_top``. The
 testbench file list includes it, so every top-level test runs the checkers in
 the simulator and in Verilator. All 32 top-level tests passed with the checkers
 bound, in both simulators at ``NCH`` = 16, ``NBEAM`` = 1, ``CLK_PER_SAMPLE`` =
 2, ``ADC_W`` = 14 and in the simulator at the default build. With the response
 bound lowered to 2 cycles the ``t_regs`` test failed on ``axil_b_latency`` and
-``axil_r_latency``, as it should.
+``axil_r_latency``, as it should. With the record and gate queue checkers
+bound, ``t_stall``, ``t_abort`` and ``t_gate_stall_end`` passed in the simulator
+at the default build and at ``NCH`` = 16, ``NBEAM`` = 1, ``CLK_PER_SAMPLE`` = 2,
+``ADC_W`` = 14. With ``ENV_LAT`` lowered to 10 and ``PROGRESS_LAT`` to 8 the
+``t_abort`` test failed on ``env_pop_latency`` and ``rec_mark_progress``.
 
 What the proofs leave out
 -------------------------
 
-- The record framing of the output stage (closing beats, the per-beam closing
-  slot and the lost-record count) and the descriptor queues are checked only by
-  the testbench scoreboards. Their ports carry internal conventions that the
-  interface specification does not define.
+- The record framing is proved to depth 36 and the accounting to depth 32 only
+  (32 and 28 at ``NBEAM`` = 2), at a record length of 1 to 6 samples and an
+  output FIFO of 2 beats. The reach tasks show whole, truncated and lost
+  records within that depth (a whole record at step 24 also at ``NBEAM`` = 2),
+  but a LOST count above a few records or a long stall lies beyond it. A
+  full proof with PDR did not finish in 15 minutes.
+- The latency bounds ``env_pop_latency`` and ``rec_mark_progress`` are proved
+  for the shortened path only. The real bounds are checked in simulation.
+- The gate queue is not in a proof. Its order rests on the ``npa_fifo`` proofs,
+  and its contract is checked in simulation. That no push finds two held
+  descriptors at the gates rests on the sequencer, which pushes 64 cycles after
+  a trigger and at least a record after the previous shot, and on the path
+  through the echo processing being shorter than that.
+- The sequencer's own descriptor pushes and slot issue are checked against the
+  queue contract in simulation only.
 - At depth 40 the response bound is proved only for requests taken in the first
   8 cycles after reset. The simulation checks it for every request.
 - A second trigger during the busy window is not proved to be dropped, because
@@ -202,42 +366,70 @@ Mutants
 A surviving mutant is closed here by a proof that the mutated unit cannot be
 told apart from the original at its ports. For each survivor the build writes a
 copy of the unit with the row of ``dv/mutants/mutants.tsv`` applied and the
-module renamed (``npa_seq_m06``, for example), into the build folder and never
-into ``rtl/``. A miter in ``formal/mutants/`` instantiates the original and the
-copy on shared inputs, holds reset low in the first cycle and asserts that every
-output is equal in every cycle. SymbiYosys builds the model, and ABC's
+module renamed (``npa_regs_shadow_m07``, for example), into the build folder and
+never into ``rtl/``. A miter in ``formal/mutants/`` instantiates the original and
+the copy on shared inputs, holds reset low in the first cycle and asserts that
+every output is equal in every cycle. SymbiYosys builds the model, and ABC's
 ``dprove`` proves it by register correspondence, induction and PDR.
 
 ``make mutant-proofs`` prints one line per mutant (PROVED, DIFFERS or
 UNDECIDED) and ``mutant proofs: N passed, M failed``, and fails on anything but
-PROVED. Each proof has 240 s (``MUTANT_PROOF_LIMIT``). When ABC finds the
-networks unequal, SymbiYosys replays the miter for 24 cycles and keeps the
-trace. With ``-j8`` the run takes about 4 min. The work folders are under
-``build/<config>/mutant_proofs``.
+PROVED. Each proof has 300 s (``MUTANT_PROOF_LIMIT``) and its PDR step 200 s.
+When ABC finds the networks unequal, SymbiYosys replays the miter for 24 cycles
+and keeps the trace. With ``-j8`` the eight proofs took 2.5 min on a busy
+machine. The work folders are under ``build/<config>/mutant_proofs``.
 
 Registers without a reset and memory arrays start at zero in both copies, and
-registers with a reset start from it. The proof therefore covers every input
-sequence from that one start state. A proof at unit level is stronger than the
-top level needs, because it also covers inputs that the neighbouring units never
-drive.
+registers with a reset start from it. Undefined values, such as a read past the
+end of an array, are taken as zero in both copies. The proof therefore covers
+every input sequence from that one start state. A proof at unit level is
+stronger than the top level needs, because it also covers inputs that the
+neighbouring units never drive.
 
-====== ================== =========== ================================ ==================================
-Mutant Unit               Result      Proof                            Parameters
-====== ================== =========== ================================ ==================================
-m01    ``npa_regs``       undecided   model not built in 240 s         NCH 16, NBEAM 2, NLAW 32, DLY 256
-m06    ``npa_seq``        proved      full (correspondence, 1-step)    NCH 16, NBEAM 2, NLAW 32
-m07    ``npa_regs``       undecided   model not built in 240 s         NCH 16, NBEAM 2, NLAW 32, DLY 256
-m08    ``npa_regs``       undecided   model not built in 240 s         NCH 16, NBEAM 2, NLAW 32, DLY 256
-m13    ``npa_lawmem``     undecided   model not built in 240 s         NCH 16, NLAW 32
-m14    ``npa_lawmem``     undecided   model not built in 240 s         NCH 16, NLAW 32
-m19    ``npa_dgen``       undecided   no answer in 240 s               NCH 16, NBEAM 2, NLAW 32, DLY 256
-m20    ``npa_adder_tree`` proved      full (combinational)             N 16
-m25    ``npa_post_out``   undecided   model not built in 240 s         NBEAM 2
-m27    ``npa_gate_unit``  undecided   PDR open, no difference to 8     defaults
-====== ================== =========== ================================ ==================================
+The full sizes do not fit in the limit, so the miters are built at small
+parameters, given in the table below. Every miter except m06 uses the smallest
+legal ones (NCH 16, NBEAM 1, CLK_PER_SAMPLE 2, DLY_DEPTH 256, NLAW 32, as far as
+the unit has them), and m06 keeps NBEAM 2.
 
-The units that hold a law memory or the output FIFO (``npa_regs``,
-``npa_lawmem``, ``npa_post_out``) do not finish, because their arrays are
-flattened into registers in both copies. They need the RAM wrappers replaced by
-one shared array abstraction, with the read data of the two copies tied
-together and their RAM requests asserted equal.
+Memories are cut where both copies share them identically. In ``npa_lawmem``
+(the knot, transmit, header and sequence RAMs of both banks) and in the output
+FIFO of ``npa_post_out``, the RAM wrappers are black boxes that the proof script
+removes. The read data of both copies then come from one free input, which
+stands for any memory contents, and the miter also asserts that the two copies
+send the same requests in every cycle (enable, write enable, address, and write
+data on a write). Because the requests never differ, the two memories would
+hold the same contents, so the cut loses nothing that tells the copies apart.
+As a check of the cut, the same miter finds the difference of m12, a mutant of
+``npa_lawmem`` that its test kills, within three cycles.
+
+Mutant m01 changes only the reset positions of the active TCG table, so the
+output ``tcg_o`` of ``npa_regs_shadow`` does differ after reset. Its miter
+therefore feeds each copy's table to its own ``npa_post_tcg``, the only reader
+of the table, and compares the other outputs of ``npa_regs_shadow`` and every
+output of the TCG stage. It assumes the record framing that the sequencer
+guarantees: after a reset or a settings commit, the next sample slot is the
+first slot of a record.
+
+====== ==================== =========== ===================================== ==============================
+Mutant Unit                 Result      Proof                                 Parameters
+====== ==================== =========== ===================================== ==============================
+m01    ``npa_regs_shadow``  waived      undecided in 10 min (TCG stage miter) NCH 16, CLK_PER_SAMPLE 2
+m06    ``npa_seq``          proved      full                                  NCH 16, NBEAM 2, NLAW 32
+m07    ``npa_regs_shadow``  proved      full                                  NCH 16, CLK_PER_SAMPLE 2
+m08    ``npa_regs_shadow``  proved      full                                  NCH 16, CLK_PER_SAMPLE 2
+m13    ``npa_lawmem``       proved      full, RAMs cut                        NCH 16, NLAW 32
+m14    ``npa_lawmem``       proved      full, RAMs cut                        NCH 16, NLAW 32
+m19    ``npa_dgen``         waived      undecided in 15 min                   NCH 16, NBEAM 1, NLAW 32, DLY 256
+m20    ``npa_adder_tree``   proved      full (combinational)                  N 16
+m25    ``npa_post_out``     proved      full, FIFO RAM cut                    NBEAM 1
+m27    ``npa_gate_unit``    proved      full (PDR)                            no parameters
+====== ==================== =========== ===================================== ==============================
+
+The two waivers and their reasons are in ``dv/mutants/waivers.tsv``. Both are
+reset values that no output can show. In m19 the data flag of the address
+stage resets high, but every reader of that flag also requires the valid flag,
+which resets low, and the flag is reloaded in the first cycle after reset. In
+m01 the reset table has unity gain and zero slope at every point, so the TCG
+stage applies the same gain whatever the positions are, and the first commit
+replaces the whole table. Their miters stay in ``formal/mutants/`` and run with
+``MUTANT_PROOF_IDS="m01 m19"``.

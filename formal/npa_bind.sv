@@ -30,3 +30,15 @@ bind npa_top npa_axis_check u_gate_check (
 );
 
 bind npa_top npa_shot_check #(.CLK_PER_SAMPLE(CLK_PER_SAMPLE)) u_shot_check (.*);
+
+// The next descriptor is marked once the last marked record is accounted, and the beam
+// followed turns with the sweep position.
+bind npa_post npa_rec_check #(
+    .NBEAM(NBEAM)
+) u_rec_check (
+    .*,
+    .mark_i     (1'b1),
+    .mark_beam_i(desc_i.entry[2:0])
+);
+
+bind npa_gate npa_gate_queue_check #(.NBEAM(NBEAM)) u_queue_check (.*);

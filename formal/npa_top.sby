@@ -23,7 +23,7 @@ axil_reach: read_slang -DFORMAL -DNPA_FORMAL_REACH --best-effort-hierarchy --top
 shot_harness: read_slang -DFORMAL --best-effort-hierarchy --top npa_top_shot_formal -f rtl/npa.f syn/macros/*.v formal/npa_shot_check.sv formal/npa_top_shot_formal.sv
 shot_reach: read_slang -DFORMAL -DNPA_FORMAL_REACH --best-effort-hierarchy --top npa_top_shot_formal -f rtl/npa.f syn/macros/*.v formal/npa_shot_check.sv formal/npa_top_shot_formal.sv
 hierarchy
-cutpoint fake* npa_chan_lane* npa_dgen_lane* npa_tx* npa_sum_lane* npa_adder_tree* npa_post_fir* npa_post_hilbert* npa_post_tcg* npa_isqrt* npa_gate_unit* npa_gate_div*
+cutpoint fake* npa_chan_lane* npa_dgen_lane* npa_tx* npa_sum_lane* npa_adder_tree* npa_post_norm* npa_post_fir* npa_post_hilbert* npa_post_tcg* npa_isqrt* npa_gate_unit* npa_gate_div*
 drop_stream: chformal -remove npa_axis_check*
 drop_axil: chformal -remove npa_axil_check*
 hierarchy
