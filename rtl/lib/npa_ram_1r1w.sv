@@ -18,7 +18,7 @@ module npa_ram_1r1w #(
   // MACRO SELECTION
   localparam int unsigned FlopMaxBits = 4096;
   localparam int unsigned MacroOverhead = 50;  // um2 per macro for straps, pin access and muxing
-  localparam int unsigned NumShapes = 3;
+  localparam int unsigned NumShapes = 2;
 
   typedef struct packed {
     int unsigned words;
@@ -26,10 +26,11 @@ module npa_ram_1r1w #(
     int unsigned area;   // um2 with the 2 um placement halo on every side
   } shape_t;
 
+  // fakeregfile_128x64 is not offered: its M4 supply pins end level with the signal pins at
+  // the macro edge, and the router cannot reach those pins without a spacing fault.
   function automatic shape_t shape_info(input int unsigned shape);
     case (shape)
-      0: return '{words: 128, bits: 64, area: 465};  // fakeregfile_128x64
-      1: return '{words: 64, bits: 64, area: 396};  // fakeregfile_64x64
+      0: return '{words: 64, bits: 64, area: 396};  // fakeregfile_64x64
       default: return '{words: 32, bits: 46, area: 210};  // fakeregfile_32x46
     endcase
   endfunction
@@ -153,19 +154,7 @@ module npa_ram_1r1w #(
       for (genvar col = 0; col < Cols; col++) begin : g_col
         logic [MacroBits-1:0] tile_rdata;
 
-        if (Shape == 0) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .ren_in   (row_re),
-              .raddr_in (macro_raddr),
-              .rdata_out(tile_rdata),
-              .wclk     (clk_i),
-              .wen_in   (row_we),
-              .waddr_in (macro_waddr),
-              .wdata_in (wdata_full[col*MacroBits+:MacroBits]),
-              .wmask_in ({MacroBits{1'b1}})
-          );
-        end else if (Shape == 1) begin : g_64x64
+        if (Shape == 0) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (row_re),
