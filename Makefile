@@ -29,15 +29,19 @@ TEST_TARGETS :=
 .DEFAULT_GOAL := all
 
 include tools/flow.mk
+include tools/pnr.mk
 include dv/dv.mk
 include dv/coverage/coverage.mk
 include model/model.mk
 include formal/formal.mk
 include dv/unit/unit.mk
+include dv/unit/norm/norm.mk
 include dv/harness/harness.mk
 include dv/scipy/scipy.mk
 include dv/mutants/mutants.mk
 include formal/mutants/mutants_proof.mk
+include syn/pnr/pnr.mk
+include dv/gls/gls.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 

@@ -1,0 +1,5 @@
+# Recovery and removal checks are back in before the floorplan is saved.
+set reset_pins [all_registers -async_pins]
+if { [llength $reset_pins] > 0 } {
+  unset_path_exceptions -to $reset_pins
+}
