@@ -613,7 +613,10 @@ channel settings first apply to the first strobe in cycle c + 1 or later, and
 earlier strobes finish with the old values. A commit in cycle c takes every
 shadow write with h <= c - 2, and later writes wait for the next commit. On an
 idle block with an idle pipeline a commit applies in cycle h + 2, and its values
-act from the cycle in which ``BVALID`` rises. ``irq_o`` in cycle t is the OR of
+act from the cycle in which ``BVALID`` rises. A status event is counted in the
+cycle after its cause: the overrange bits of a strobe in cycle t, and a
+trigger lost in cycle t, are events of cycle t + 1 for the W1C, RC and read
+rules below. ``irq_o`` in cycle t is the OR of
 IRQ_STATUS AND IRQ_ENABLE as they read in cycle t, so it rises in cycle c + 1
 for a swap or a commit.
 

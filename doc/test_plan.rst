@@ -144,10 +144,10 @@ Test                What it does
                     RF record of the same stimulus within one LSB), a
                     Blackman-tapered set, and extreme values that saturate Q
 ``t_gate_latency``  every gate result of sweeps at ``T_PRF_MIN`` with L = 64
-                    and L = 200, gates closing on the last sample, the gate
-                    stream always ready, the last sweep with the record stream
-                    stalled; beat 0 must be valid within 256 cycles of the
-                    strobe of n = L + R - 1 (see below)
+                    and L = 200 at fit span 8, gates closing on the last
+                    sample, the gate stream always ready, the last sweep with
+                    the record stream stalled; beat 0 must be valid within 256
+                    cycles of the strobe of n = L + R - 1 (see below)
 =================== ===========================================================
 
 ``t_gate_latency`` cannot see when the last record sample reaches the gates.
@@ -155,7 +155,8 @@ It measures from the strobe that forms n = L + R - 1, one strobe after the
 strobe of chain input L + 45 that the last record sample needs, so the sample
 reaches the gates after the reference. The measured figure is therefore an
 upper bound on the latency that the specification limits. The worst figure is
-printed (up to 149 cycles at the default build and 87 at the CI corner).
+printed. At fit span 8, which keeps the most samples behind the last one, the
+worst figure is 164 cycles at the default build.
 
 The echo tests build their own echoes on the ADC: Gaussian bursts, linear
 chirps, triangles and trapezoids, placed on every channel at the law's own
@@ -173,7 +174,9 @@ Test                  What it does
                       external triggers exactly ``T_PRF_MIN`` apart at the
                       worst strobe phase; every shot fires ``T_SETUP + CPS``
                       cycles after its trigger, no record is truncated or lost,
-                      no trigger is lost, and the measured period is printed
+                      no trigger is lost, and the measured period is printed;
+                      then a trigger one cycle before the last shot is done is
+                      an overrun, and its entry fires on the next trigger
 ``t_swap_stall``      a swap requested in mid-sweep while record beats wait on
                       a stalled stream applies at the boundary only and costs
                       no trigger; then a 40,000-cycle stall over about 50 shots
@@ -212,7 +215,34 @@ Test                  What it does
 ``t_reset_ports``     three resets in mid-traffic on every port, and an AXI
                       write, an AXI read, a strobe and a trigger edge in the
                       first cycle after reset
+``t_aperture_gain``   sweeps with the normalize bit at ``NORM_SHIFT`` 0, the
+                      default and 7, then in envelope mode; with one sample on
+                      every active channel each RF record equals that sample
+``t_growth_start``    depth zero before the record, at its first sample,
+                      inside it and after it, at both ends of the signed field,
+                      with half the laws normalized
+``t_fit_span``        every fit span on the same echoes, with narrow echoes
+                      six samples from either record edge and a weak echo
+                      beside a stronger one
+``t_reg_timing``      commits of ``DC_SHIFT`` and the gain trims while strobes
+                      run, one per strobe phase, each followed by a shot whose
+                      records must match the model; ``irq_o`` after
+                      ``IRQ_ENABLE`` and a W1C clear of ``IRQ_STATUS``;
+                      ``CTRL.TRIG_EXT`` against a trigger in cycles h + 1 to
+                      h + 4; a read presented while a write waits for its data
+``t_reg_races``       W1C clears of ``OVR_CH0``, ``ERR.OVERRANGE`` and
+                      ``IRQ.OVERRUN``, clearing writes and reads of
+                      ``CNT_OVERRUN``, each against its event from a few
+                      cycles before to a few cycles after the write or read
 ===================== =========================================================
+
+The register timing tests name each cycle as the specification does. A write
+is served in cycle h, the cycle of its later AW or W handshake, and a read in
+cycle a of its AR handshake. An overrange bit is taken as an event of the
+strobe's cycle, and a lost trigger as an event of cycle r + 3 for ``trig_i``
+first high in cycle r. The model gets every write, read and strobe with its
+cycle. A commit on an idle block is given to the model as cycle h + 2, and
+``t_reg_timing`` checks that ``irq_o`` rises in cycle h + 3.
 
 A record whose data beats have stopped for a ``CMD.ABORT`` or the watchdog is
 compared on its framing only. We read "records of the shot that have started"
@@ -341,6 +371,7 @@ overrange bits, ``OVR_CH``, ``ERR.OVERRANGE``, record OVR     ``t_regs``, ``t_re
 reset values, RO, WO, RW with WSTRB, clamps, W1C, RC          ``t_regs``
 unmapped addresses, partial WSTRB on memories                 ``t_regs``
 ``irq_o`` as IRQ_STATUS AND IRQ_ENABLE                        ``t_regs``, every sweep test
+the cycle in which each kind of write takes effect            ``t_reg_timing``, ``t_reg_races``
 ============================================================= ==========================================
 
 Errors
@@ -375,9 +406,10 @@ Requests that meet
 ============================================================= ==========================================
 Case                                                          Test
 ============================================================= ==========================================
-AXI write and read waiting together                           ``t_regs``, ``t_axi_corners`` (W late)
-counter increment and clearing write in one cycle             ``t_axi_corners``
-W1C clear and a new set of the same bit                       ``t_axi_corners``
+AXI write and read waiting together                           ``t_regs``, ``t_axi_corners`` (W late),
+                                                              ``t_reg_timing`` (W late)
+counter increment and clearing write in one cycle             ``t_axi_corners``, ``t_reg_races``
+W1C clear and a new set of the same bit                       ``t_axi_corners``, ``t_reg_races``
 swap and trigger                                              ``t_swap_trigger``, ``t_sweep_int``
 commit and a record tail in the pipeline                      ``t_commit_boundary``
 law or sequence write and the live configuration              ``t_sweep_int``, ``t_swap_disarm``,
@@ -462,6 +494,12 @@ have skipped it.
 - ``t_reset_ports``: each reset meets the traffic it is meant to cut (fire
   pulses, held stream beats, a write response, a read request or response),
   and the first-cycle transfers are taken in that cycle.
+- ``t_reg_timing``: the commit passes put a strobe in cycle c and, on another
+  pass, in cycle c + 1, and the CTRL writes put a trigger in cycle h + 1 and in
+  cycle h + 2.
+- ``t_reg_races``: each race puts its event in cycle h (or a) and in cycle
+  h + 1 (or a + 1) at least once, and the record of lost triggers stays in
+  acquisition throughout.
 
 SciPy reference
 ---------------

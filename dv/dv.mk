@@ -11,12 +11,14 @@ TB_TESTS         := t_regs t_sweep_int t_decim_env t_reset_traffic t_random_init
                     t_abort t_skip t_trig_ext t_strobe_err
 TB_SIMS          ?= sim verilator
 TB_INCLUDES      := dv/tb/npa_tb_tests_sweep.svh dv/tb/npa_tb_tests_echo.svh \
-                    dv/tb/npa_tb_tests_corner.svh dv/tb/npa_tb_tests_tof.svh
+                    dv/tb/npa_tb_tests_corner.svh dv/tb/npa_tb_tests_tof.svh \
+                    dv/tb/npa_tb_tests_regs.svh
 
 include dv/tb/tests_sweep.mk
 include dv/tb/tests_echo.mk
 include dv/tb/tests_corner.mk
 include dv/tb/tests_tof.mk
+include dv/tb/tests_regs.mk
 TB_TIME_LIMIT    ?= 1200
 
 # Fixed seed of each test

@@ -206,6 +206,10 @@ Stamp Model::stamp_at(int64_t key) { return Stamp{key, ++order_, true}; }
 
 Stamp Model::event_stamp() { return timed_ ? stamp_at(event_key_) : Stamp{0, ++order_, false}; }
 
+Stamp Model::next_event_stamp() {
+  return timed_ ? stamp_at(event_key_ + 2) : Stamp{0, ++order_, false};
+}
+
 Model::Channel Model::channel_of(const Settings& s) const {
   Channel channel;
   channel.dc_shift = s.dc_shift;
@@ -942,13 +946,14 @@ void Model::channel_strobe(const int* adc, const int* ovr) {
     ring_[i][wall_ & ring_mask_] = dsp::gain_trim(y, channel_.gain_trim[i]);
     if (ovr[i] & 1) over[i / 32] |= 1u << (i % 32);
   }
+  // The overrange bits of a strobe in cycle t are status events of cycle t + 1.
   bool any_ovr = false;
   for (int word = 0; word < 4; word++) {
     if (over[word] == 0) continue;
-    status_.set(event_stamp(), StatusFile::kOvr0 + word, over[word]);
+    status_.set(next_event_stamp(), StatusFile::kOvr0 + word, over[word]);
     any_ovr = true;
   }
-  if (any_ovr) set_err(kErrOverrange);
+  if (any_ovr) status_.set(next_event_stamp(), StatusFile::kErr, 1u << kErrOverrange);
   last_strobe_ovr_ = any_ovr;
 
   if (shot_.active) {

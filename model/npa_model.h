@@ -191,6 +191,7 @@ class Model {
   void use_untimed();
   Stamp stamp_at(int64_t key);
   Stamp event_stamp();
+  Stamp next_event_stamp();  // status event of the cycle after the current one
   Channel channel_of(const Settings& s) const;
   void apply_commit(const Stamp& at);
   void apply_swap(const Stamp& at);

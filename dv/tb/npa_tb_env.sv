@@ -110,6 +110,11 @@ package npa_tb_env_pkg;
     longint last_aw_cycle;
     longint last_w_cycle;
     longint last_ar_cycle;
+    longint last_write_h;  // cycle of the later AW or W handshake of the last write
+    event write_served;
+    bit commit_when_idle;  // a COMMIT write applies in cycle h + 2
+    bit commit_watch;  // commit cycle taken from the first irq_o after a COMMIT write
+    longint commit_cycle;
     bit written[int];  // law and sequence words written since time zero
 
     // PROGRAMMED LAWS, TABLES AND SETTINGS
@@ -173,6 +178,10 @@ package npa_tb_env_pkg;
       last_aw_cycle = 0;
       last_w_cycle = 0;
       last_ar_cycle = 0;
+      last_write_h = 0;
+      commit_when_idle = 1'b0;
+      commit_watch = 1'b0;
+      commit_cycle = -1;
       clear_shot_state();
       npa_log::info($sformatf(
                     "%s seed %0d NCH %0d CPS %0d NBEAM %0d ADC_W %0d DLY_DEPTH %0d NLAW %0d (N_H %0d, R %0d)",
@@ -355,6 +364,15 @@ package npa_tb_env_pkg;
       fire_pulses += $countones(vif.fire & ~fire_prev);
       fire_prev = vif.fire;
 
+      // COMMIT SEEN ON IRQ_O
+      // With IRQ_ENABLE at COMMIT alone, irq_o first reads 1 in cycle c + 1. The
+      // model gets c before the strobe of this cycle, which already uses the new values.
+      if (commit_watch && vif.irq === 1'b1) begin
+        commit_watch = 1'b0;
+        commit_cycle = cycle - 1;
+        npa_model_commit_at(model, commit_cycle);
+      end
+
       // ADC STROBE
       if (vif.adc_strobe) begin
         for (int ch = 0; ch < 128; ch++) begin
@@ -365,7 +383,7 @@ package npa_tb_env_pkg;
           adc_values[ch] = adc_value(vif.adc_data[ch]);
           ovr_values[ch] = int'(vif.adc_ovr[ch]);
         end
-        npa_model_strobe(model, adc_values, ovr_values);
+        npa_model_strobe_at(model, cycle, adc_values, ovr_values);
         last_strobe_cycle = cycle;
         wall_next++;
       end
@@ -561,8 +579,10 @@ package npa_tb_env_pkg;
 
     // AXI4-LITE MASTER
     // The raw tasks return a response of -1 when a reset cuts the transfer off.
+    // A write given to the model with to_model has its BRESP checked here. Tests
+    // that decide themselves when the model sees a write leave it clear.
     task axi_write_raw(input int unsigned addr, input int unsigned data, input bit [3:0] strb,
-                       output int resp);
+                       output int resp, input bit to_model = 1'b0);
       int aw_delay;
       int w_delay;
       int b_delay;
@@ -570,6 +590,7 @@ package npa_tb_env_pkg;
       int n;
       bit aw_done;
       bit w_done;
+      int model_resp;
       aw_delay = 0;
       w_delay  = 0;
       b_delay  = 0;
@@ -615,6 +636,17 @@ package npa_tb_env_pkg;
         if (vif.bvalid && vif.bready) begin
           resp = int'(vif.bresp);
           vif.bready <= 1'b0;
+          if (to_model && resp != model_resp) begin
+            npa_log::error($sformatf(
+                           "write %06h data %08h strb %h served in cycle %0d: BRESP %0d, the model gives %0d",
+                           addr,
+                           data,
+                           strb,
+                           last_write_h,
+                           resp,
+                           model_resp
+                           ));
+          end
           return;
         end
         if (vif.awvalid && vif.awready) begin
@@ -627,6 +659,19 @@ package npa_tb_env_pkg;
           last_w_cycle = edge_cycle();
           vif.wvalid <= 1'b0;
         end
+
+        // The model takes the write in the cycle the later handshake completes.
+        if (aw_done && w_done && (last_aw_cycle == edge_cycle() || last_w_cycle == edge_cycle())) begin
+          last_write_h = edge_cycle();
+          if (to_model) begin
+            model_resp =
+                npa_model_axi_write_at(model, last_write_h, int'(addr), int'(data), int'(strb));
+          end
+          if (to_model && commit_when_idle && addr == RegCmd && (data & CmdCommit) != 0 && strb[0]) begin
+            npa_model_commit_at(model, last_write_h + 2);
+          end
+          ->write_served;
+        end
         if (vif.bvalid && !vif.bready) begin
           if (b_wait >= b_delay) vif.bready <= 1'b1;
           b_wait++;
@@ -635,7 +680,10 @@ package npa_tb_env_pkg;
       end
     endtask
 
-    task axi_read_raw(input int unsigned addr, output int unsigned data, output int resp);
+    // A read with jitter clear draws no random numbers, so the environment's own
+    // reads leave the stimulus of a test unchanged.
+    task axi_read_raw(input int unsigned addr, output int unsigned data, output int resp,
+                      input bit jitter = 1'b1);
       int ar_delay;
       int r_delay;
       int r_wait;
@@ -643,7 +691,7 @@ package npa_tb_env_pkg;
       bit ar_done;
       ar_delay = 0;
       r_delay  = 0;
-      if ($urandom_range(0, 99) < axi_jitter) begin
+      if (jitter && $urandom_range(0, 99) < axi_jitter) begin
         ar_delay = $urandom_range(0, 3);
         r_delay  = $urandom_range(1, 4);
       end
@@ -703,20 +751,8 @@ package npa_tb_env_pkg;
     task wr(input int unsigned addr, input int unsigned data, input bit [3:0] strb = 4'hF,
             input int expect_resp = -1);
       int resp;
-      int model_resp;
-      axi_write_raw(addr, data, strb, resp);
+      axi_write_raw(addr, data, strb, resp, 1'b1);
       if (resp < 0) return;
-      model_resp = npa_model_axi_write(model, int'(addr), int'(data), int'(strb));
-      if (resp != model_resp) begin
-        npa_log::error($sformatf(
-                       "write %06h data %08h strb %h: BRESP %0d, the model gives %0d",
-                       addr,
-                       data,
-                       strb,
-                       resp,
-                       model_resp
-                       ));
-      end
       if (expect_resp >= 0 && resp != expect_resp) begin
         npa_log::error($sformatf(
                        "write %06h data %08h strb %h: BRESP %0d, expected %0d",
@@ -737,7 +773,7 @@ package npa_tb_env_pkg;
       int model_data;
       axi_read_raw(addr, data, resp);
       if (resp < 0) return;
-      model_resp = npa_model_axi_read(model, int'(addr), model_data);
+      model_resp = npa_model_axi_read_at(model, last_ar_cycle, int'(addr), model_data);
       if (resp != model_resp) begin
         npa_log::error($sformatf("read %06h: RRESP %0d, the model gives %0d", addr, resp, model_resp
                        ));
@@ -772,7 +808,7 @@ package npa_tb_env_pkg;
       int resp;
       axi_read_raw(addr, data, resp);
       if (resp < 0) return;
-      void'(npa_model_axi_read(model, int'(addr), model_data));
+      void'(npa_model_axi_read_at(model, last_ar_cycle, int'(addr), model_data));
       if (resp != 0) npa_log::error($sformatf("read %06h: RRESP %0d", addr, resp));
       if ((data & mask) != (model_data & mask)) begin
         npa_log::error(
@@ -1001,12 +1037,27 @@ package npa_tb_env_pkg;
 
     // Strobes pause around a commit so that the DC filter and gain trims
     // change on a strobe that the model can name.
+    // On an idle block with an idle pipeline the commit applies in cycle h + 2, and
+    // the model is given that cycle. Otherwise it applies at the next boundary, with
+    // strobes still paused, and the model places it there itself.
+    // The STATUS read runs inside the pause that lets the strobes stop, so the
+    // COMMIT write keeps the cycle it had without the read.
     task commit_settings();
-      adc_run = 1'b0;
-      repeat (cps + 2) @(posedge vif.clk);
+      int unsigned status;
+      int resp;
+      bit idle;
+      longint pause_end;
+      adc_run   = 1'b0;
+      pause_end = edge_cycle() + cps + 2;
+      axi_read_raw(RegStatus, status, resp, 1'b0);
+      while (edge_cycle() < pause_end) @(posedge vif.clk);
+      commit_when_idle = (resp == 0) && ((status & (StatusArmed | StatusState)) == 0) &&
+          ((status & StatusPipeIdle) != 0);
+      idle = commit_when_idle;
       wr(RegCmd, CmdCommit, 4'hF, 0);
+      commit_when_idle = 1'b0;
       poll(RegStatus, StatusCommitPending, 0, 4 * TDrain, "commit");
-      npa_model_sync(model);
+      if (!idle) npa_model_sync(model);
       set_start = shadow_start;
       set_norm  = shadow_norm;
       set_width = shadow_width;

@@ -47,6 +47,7 @@ package npa_tb_tests_pkg;
       if (!found) run_echo_test(test_name, found);
       if (!found) run_corner_test(test_name, found);
       if (!found) run_tof_test(test_name, found);
+      if (!found) run_regs_test(test_name, found);
       if (!found) $fatal(1, "[tb] unknown test %s", test_name);
       finish_test();
     endtask
@@ -55,6 +56,7 @@ package npa_tb_tests_pkg;
 `include "npa_tb_tests_echo.svh"
 `include "npa_tb_tests_corner.svh"
 `include "npa_tb_tests_tof.svh"
+`include "npa_tb_tests_regs.svh"
 
 
     // Register reset values, access types, clamps, W1C, SLVERR and ordering.
@@ -399,14 +401,10 @@ package npa_tb_tests_pkg;
         addr = order_regs[i%6];
         value = (i % 6 == 2) ? 100 + i : $urandom();
         fork
-          axi_write_raw(addr, value, 4'hF, resp_write);
+          axi_write_raw(addr, value, 4'hF, resp_write, 1'b1);
           axi_read_raw(addr, read_data, resp_read);
         join
-        model_resp = npa_model_axi_write(model, int'(addr), int'(value), 32'hF);
-        if (resp_write != model_resp)
-          npa_log::error($sformatf("write %06h: BRESP %0d, model %0d", addr, resp_write, model_resp
-                         ));
-        model_resp = npa_model_axi_read(model, int'(addr), model_data);
+        model_resp = npa_model_axi_read_at(model, last_ar_cycle, int'(addr), model_data);
         if (resp_read != model_resp)
           npa_log::error($sformatf("read %06h: RRESP %0d, model %0d", addr, resp_read, model_resp));
         if (read_data != model_data) begin

@@ -228,6 +228,7 @@ void test_report_order() {
 }
 
 // W1C CLEAR RACING AN EVENT
+// The overrange bits of a strobe in cycle t are events of cycle t + 1.
 void test_w1c_race() {
   Bench bench;
   bench.strobes(4);
@@ -237,48 +238,58 @@ void test_w1c_race() {
   bench.ovr[5] = 1;
   bench.strobe();
   bench.ovr[5] = 0;
-  bench.write_at(t0, NPA_OVR_CH(0), 1u << 5);
+  bench.write_at(t0 + 1, NPA_OVR_CH(0), 1u << 5);
   CHECK_EQ(bench.read_at(t0 - 1, NPA_OVR_CH(0)), 0u);
-  CHECK_EQ(bench.read_at(t0, NPA_OVR_CH(0)), 1u << 5);
-  CHECK_EQ(bench.read_at(t0 + 1, NPA_OVR_CH(0)), 0u);
+  CHECK_EQ(bench.read_at(t0, NPA_OVR_CH(0)), 0u);
+  CHECK_EQ(bench.read_at(t0 + 1, NPA_OVR_CH(0)), 1u << 5);
+  CHECK_EQ(bench.read_at(t0 + 2, NPA_OVR_CH(0)), 0u);
 
-  // event in h + 1 survives, given before or after the write
+  // strobe in h, so event in h + 1, survives, given before or after the write
   const int64_t t1 = bench.strobe_cycle(5);
-  bench.write_at(t1 - 1, NPA_OVR_CH(0), 1u << 5);
+  bench.write_at(t1, NPA_OVR_CH(0), 1u << 5);
   bench.ovr[5] = 1;
   bench.strobe();
   bench.ovr[5] = 0;
-  CHECK_EQ(bench.read_at(t1 + 1, NPA_OVR_CH(0)), 1u << 5);
+  CHECK_EQ(bench.read_at(t1 + 2, NPA_OVR_CH(0)), 1u << 5);
   const int64_t t2 = bench.strobe_cycle(6);
   bench.ovr[6] = 1;
   bench.strobe();
   bench.ovr[6] = 0;
-  bench.write_at(t2 - 1, NPA_OVR_CH(0), 1u << 6);
-  CHECK_EQ(bench.read_at(t2 + 1, NPA_OVR_CH(0)), (1u << 5) | (1u << 6));
+  bench.write_at(t2, NPA_OVR_CH(0), 1u << 6);
+  CHECK_EQ(bench.read_at(t2 + 2, NPA_OVR_CH(0)), (1u << 5) | (1u << 6));
+
+  // strobe in h - 1 is cleared
+  const int64_t t6 = bench.strobe_cycle(7);
+  bench.ovr[7] = 1;
+  bench.strobe();
+  bench.ovr[7] = 0;
+  bench.write_at(t6 + 1, NPA_OVR_CH(0), 1u << 7);
+  CHECK_EQ(bench.read_at(t6 + 2, NPA_OVR_CH(0)), (1u << 5) | (1u << 6));
 
   // a bit cleared and set at one edge reads 1 throughout, so IRQ.ERROR does not rise again
-  bench.write_at(t2 + 2, NPA_IRQ_STATUS, NPA_IRQ_ERROR);
-  const int64_t t3 = bench.strobe_cycle(7);
-  bench.write_at(t3 - 1, NPA_ERR, NPA_ERR_OVERRANGE);
+  bench.write_at(t6 + 2, NPA_IRQ_STATUS, NPA_IRQ_ERROR);
+  const int64_t t3 = bench.strobe_cycle(8);
+  bench.write_at(t3, NPA_ERR, NPA_ERR_OVERRANGE);
   bench.ovr[1] = 1;
   bench.strobe();
   bench.ovr[1] = 0;
   CHECK_EQ(bench.read_at(t3, NPA_ERR), NPA_ERR_OVERRANGE);
-  CHECK_EQ(bench.read_at(t3 + 2, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, 0u);
+  CHECK_EQ(bench.read_at(t3 + 1, NPA_ERR), NPA_ERR_OVERRANGE);
+  CHECK_EQ(bench.read_at(t3 + 3, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, 0u);
 
-  // a clear that acts before the event lets the bit read 0, so it rises
-  const int64_t t4 = bench.strobe_cycle(8);
-  bench.write_at(t4 - 2, NPA_ERR, NPA_ERR_OVERRANGE);
+  // a clear that acts before the event lets the bit read 0, so it rises in the cycle after the strobe
+  const int64_t t4 = bench.strobe_cycle(9);
+  bench.write_at(t4 - 1, NPA_ERR, NPA_ERR_OVERRANGE);
   bench.ovr[1] = 1;
   bench.strobe();
   bench.ovr[1] = 0;
-  CHECK_EQ(bench.read_at(t4 - 1, NPA_ERR), 0u);
-  CHECK_EQ(bench.read_at(t4, NPA_ERR), NPA_ERR_OVERRANGE);
-  CHECK_EQ(bench.read_at(t4 - 1, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, 0u);
-  CHECK_EQ(bench.read_at(t4, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, NPA_IRQ_ERROR);
+  CHECK_EQ(bench.read_at(t4, NPA_ERR), 0u);
+  CHECK_EQ(bench.read_at(t4 + 1, NPA_ERR), NPA_ERR_OVERRANGE);
+  CHECK_EQ(bench.read_at(t4, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, 0u);
+  CHECK_EQ(bench.read_at(t4 + 1, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, NPA_IRQ_ERROR);
 
   // byte enables pick the bytes that clear
-  const int64_t t5 = bench.strobe_cycle(9);
+  const int64_t t5 = bench.strobe_cycle(10);
   bench.ovr[2] = 1;
   bench.ovr[12] = 1;
   bench.strobe();
