@@ -45,17 +45,16 @@ measured by ``make synth``, the second by ``make synth DLY_DEPTH=512``.
 ====================================  ===============  ===============
 Figure                                DLY_DEPTH 1024   DLY_DEPTH 512
 ====================================  ===============  ===============
-Cells                                 779,517          773,753
-Flops                                 153,330          153,192
-Cell area (um2)                       542,366          535,782
-fakeregfile_128x64                    164              36
-fakeregfile_64x64                     0                128
+Cells                                 782,342          778,596
+Flops                                 153,332          153,194
+Cell area (um2)                       572,778          542,942
+fakeregfile_64x64                     328              200
 fakeram7_256x256                      128              128
 fakeram7_128x64                       80               80
 fakeram7_256x32                       2                2
-Macros in all                         374              374
-Worst setup slack, estimate (ps)      +19.1            +0.7
-Worst setup slack, unbuffered (ps)    -287.4           -259.8
+Macros in all                         538              410
+Worst setup slack, estimate (ps)      +15.4            +4.0
+Worst setup slack, unbuffered (ps)    -595.6           -610.8
 ====================================  ===============  ===============
 
 The macros by RAM are the same in both builds but for the delay RAM.
@@ -63,24 +62,31 @@ The macros by RAM are the same in both builds but for the delay RAM.
 ======================================  ==================  ======  =============================
 RAM                                     Macro               Count   Use
 ======================================  ==================  ======  =============================
-``u_chan`` lane ``g_bank[*].u_ram``     fakeregfile_128x64  128     delay RAM, DLY_DEPTH 1024
+``u_chan`` lane ``g_bank[*].u_ram``     fakeregfile_64x64   256     delay RAM, DLY_DEPTH 1024
 ``u_chan`` lane ``g_bank[*].u_ram``     fakeregfile_64x64   128     delay RAM, DLY_DEPTH 512
-``u_post.u_out.u_fifo``                 fakeregfile_128x64  32      output FIFO
-``u_gate.u_format.u_gate_fifo``         fakeregfile_128x64  4       gate FIFO
+``u_post.u_out.u_fifo``                 fakeregfile_64x64   64      output FIFO
+``u_gate.u_format.u_gate_fifo``         fakeregfile_64x64   8       gate FIFO
 ``u_regs.u_lawmem`` ``u_knot_ram``      fakeram7_256x256    128     knots, 64 per bank
 ``u_regs.u_lawmem`` ``u_txap_ram``      fakeram7_128x64     64      transmit and apodization
 ``u_regs.u_lawmem`` ``u_hdr_ram``       fakeram7_128x64     16      law headers
 ``u_regs.u_lawmem`` ``u_seq_ram``       fakeram7_256x32     2       sequence tables
 ======================================  ==================  ======  =============================
 
-Every lane keeps its delay RAM in two macros, one per parity bank, at both
-depths. No delay RAM is built from flops. The flop count moves by 138 between
-the two builds, where delay RAMs in flops would add about half a million at
+The RAM wrapper no longer offers fakeregfile_128x64. Its M4 supply pins end
+level with the signal pins at the macro edge, and the router left about 2,000
+spacing faults at those pins in the reduced block and about 4,900 in the echo
+processing alone (see ``layout.rst``). The same RAMs now take twice as many
+fakeregfile_64x64 macros, 164 more in the default build, for about 30,000 um2
+more cell and macro area.
+
+Every lane keeps its delay RAM in macros, four at ``DLY_DEPTH`` 1024 and two at
+512. No delay RAM is built from flops. The flop count moves by 138 between the
+two builds, where delay RAMs in flops would add about half a million at
 ``DLY_DEPTH`` 512.
 
 Against the run before the aperture gain, the longer Hilbert FIR and the split
-accumulate (757,706 cells and 144,084 flops), the default build gained 21,811
-cells and 9,246 flops but only 0.9% of cell area. Most of the new flops sit in
+accumulate (757,706 cells and 144,084 flops), the default build gained 24,636
+cells and 9,248 flops. Most of the new flops sit in
 three places:
 
 - the Hilbert delay line, which holds 249 samples of 22 bits at ``NBEAM`` 4
@@ -108,17 +114,18 @@ Synthesis gives two slack figures, and we judge the clock by the first.
   module in ``endpoints.rpt`` and does not decide whether the clock is met.
 
 No path has negative slack by the estimate in either build. The latest paths
-of both builds are the DC estimate update of the channel lanes, where
-``mul_dc_shift_q`` in ``npa_chan`` selects the arithmetic shift of the
-difference in all 64 lanes ahead of the 32-bit accumulate.
+are the DC estimate update of the channel lanes, where the shift select and the
+stage valid of ``npa_chan`` fan out to all 64 lanes ahead of the 32-bit
+accumulate, and the TCG gain of the echo processing.
 
 ============================================  ===========================================  ==========
 Start                                         End                                          Slack (ps)
 ============================================  ===========================================  ==========
-``u_chan.mul_dc_shift_q[3]``                  ``u_chan.g_lane[19].u_lane.dc_q[31]``        +19.1
-``u_chan.mul_dc_shift_q[1]``                  ``u_chan.g_lane[41].u_lane.dc_q[31]``        +21.6
-``u_chan.mul_dc_shift_q[1]``                  ``u_chan.g_lane[41].u_lane.dc_q[29]``        +23.0
-``u_chan.mul_dc_shift_q[2]`` (DLY_DEPTH 512)  ``u_chan.g_lane[57].u_lane.dc_q[31]``        +0.7
+``u_chan.mul_dc_shift_q[3]``                  ``u_chan.g_lane[9].u_lane.dc_q[31]``         +15.4
+``u_chan.mul_dc_shift_q[3]``                  ``u_chan.g_lane[34].u_lane.dc_q[31]``        +18.6
+``u_post.u_hilbert.tree_q[11][0]``            ``u_post.u_hilbert.tree_q[13][40]``          +33.4
+``u_chan.mul_valid_q`` (DLY_DEPTH 512)        ``u_chan.g_lane[38].u_lane.dc_q[31]``        +4.0
+``u_post.u_tcg.gain_q[24]`` (DLY_DEPTH 512)   ``u_post.u_tcg.rf_high_q[31]``               +5.4
 ============================================  ===========================================  ==========
 
 The worst unbuffered endpoint of each module, default build:
@@ -126,24 +133,25 @@ The worst unbuffered endpoint of each module, default build:
 ============================  ======================================  ==========
 Module (instance)             Start                                   Slack (ps)
 ============================  ======================================  ==========
-npa_post_fir (``u_fir``)      ``u_regs.u_shadow.fir_b_active_q``      -287.4
-npa_post_norm (``u_norm``)    ``u_post.u_norm.recip_c_q``             -282.1
-npa_post_hilbert              ``u_regs.u_shadow.hilbert_active_q``    -259.7
-npa_sum_lane                  ``coef_q``                              -126.1
-npa_post_tcg                  ``u_post.u_tcg.gain_q``                 -117.5
-npa_chan_lane                 ``gain_q``                              -62.8
-npa_post magnitude            ``u_post.i_square_q``                   +2.9
-law memory knot RAM address   ``u_regs.sweep_active_q``               +28.7
-npa_dgen_lane                 ``slope_top_q``                         +93.0
+output FIFO staging buffer    ``u_post.u_out.tag_q``                  -595.6
+npa_post_fir (``u_fir``)      ``u_regs.u_shadow.fir_b_active_q``      -310.5
+npa_post_hilbert              ``u_regs.u_shadow.hilbert_active_q``    -300.3
+npa_sum_lane                  ``coef_q``                              -130.6
+output FIFO macro data        ``u_post.u_out.tag_q``                  -125.3
+npa_post_tcg                  ``u_post.u_tcg.slope_point_q``          -104.8
+npa_chan_lane                 ``gain_q``                              -39.2
+npa_post_norm (``u_norm``)    ``u_post.u_norm.sample_q``              -34.3
 ============================  ======================================  ==========
 
 Most of the negative figures start at a coefficient, gain or reciprocal
 register that drives a multiplier's recoding logic through a net of 20 to 30
-loads, which the estimate counts as buffered. The same list at
+loads, which the estimate counts as buffered. The output FIFO's tag register
+now feeds 64 macros instead of 32, and its unbuffered figure is the worst. The same list at
 ``DLY_DEPTH`` 512 has the same modules within about 150 ps, because the
 unbuffered figure follows the choices that synthesis made for area.
 
-We measured the margin with a copy of ``syn/npa.sdc`` at a shorter period,
+Before the RAM wrapper dropped fakeregfile_128x64, we measured the margin with
+a copy of ``syn/npa.sdc`` at a shorter period,
 given to ``make synth`` as ``SYNTH_SDC``. At 2,450 ps the default build still
 closes by the estimate (+33.9 ps, in the gain trim multiply of a channel lane).
 At 2,300 ps it misses by 186 ps, in the DC estimate update above, so the block
