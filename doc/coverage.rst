@@ -78,9 +78,14 @@ Measured figures
 ----------------
 
 The figures were measured on the default build (``NCH=64 NBEAM=4
-CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 NLAW=256``) with all 32 tests of
-``TB_TESTS`` passing. Both totals are above the 90% bar, but 9 of the 45 cover
-properties were never reached, so ``make coverage`` still fails.
+CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 NLAW=256``) with 40 of the 43 tests
+of ``TB_TESTS`` passing and merged. ``t_reg_races``, ``t_swap_trigger`` and
+``t_weak_echo`` failed in that run and were fixed afterwards, so their data is
+not in the figures. Both totals are above the 90% bar, and 49 of the 53 cover
+properties were reached. A later coverage run of ``t_reg_races`` alone reached
+``counter_clear_and_inc_c``. The three that no run reached
+(``swap_waits_access_c``, ``early_strobe_c`` and ``norm_saturate_c``) are
+listed known issues.
 
 =========================== ================= =================
 File                        Lines             Branches
@@ -92,30 +97,37 @@ File                        Lines             Branches
 ``lib/npa_reset_sync.sv``   1/1 (100%)        2/2 (100%)
 ``npa_regs_axi.sv``         8/8 (100%)        24/24 (100%)
 ``npa_lawmem.sv``           23/23 (100%)      40/40 (100%)
-``npa_regs.sv``             104/104 (100%)    42/42 (100%)
-``npa_seq.sv``              40/41 (97.6%)     65/66 (98.5%)
+``npa_regs_shadow.sv``      42/42 (100%)      10/10 (100%)
+``npa_regs_events.sv``      14/14 (100%)      10/10 (100%)
+``npa_regs.sv``             61/61 (100%)      26/26 (100%)
+``npa_seq_trig.sv``         11/11 (100%)      8/8 (100%)
+``npa_seq_fetch.sv``        7/7 (100%)        8/8 (100%)
+``npa_seq_slot.sv``         7/7 (100%)        10/10 (100%)
+``npa_seq.sv``              27/28 (96.4%)     45/46 (97.8%)
 ``npa_tx.sv``               9/9 (100%)        8/8 (100%)
 ``npa_chan_lane.sv``        18/18 (100%)      26/26 (100%)
 ``npa_chan.sv``             19/19 (100%)      18/18 (100%)
-``npa_dgen_lane.sv``        22/24 (91.7%)     24/24 (100%)
-``npa_dgen.sv``             45/45 (100%)      52/52 (100%)
+``npa_dgen_lane.sv``        29/29 (100%)      28/28 (100%)
+``npa_dgen.sv``             45/45 (100%)      48/48 (100%)
 ``npa_sum_lane.sv``         8/8 (100%)        none
 ``npa_adder_tree.sv``       3/3 (100%)        none
-``npa_sum.sv``              18/18 (100%)      4/4 (100%)
+``npa_sum.sv``              22/22 (100%)      6/6 (100%)
 ``npa_post_fir.sv``         23/24 (95.8%)     16/16 (100%)
-``npa_post_hilbert.sv``     26/26 (100%)      20/20 (100%)
+``npa_post_hilbert.sv``     28/28 (100%)      20/20 (100%)
 ``npa_isqrt.sv``            5/5 (100%)        8/8 (100%)
 ``npa_post_tcg.sv``         31/32 (96.9%)     38/38 (100%)
 ``npa_post_out.sv``         32/32 (100%)      74/74 (100%)
+``npa_post_norm.sv``        28/28 (100%)      25/26 (96.2%)
 ``npa_post.sv``             12/12 (100%)      24/24 (100%)
 ``npa_gate_div.sv``         6/6 (100%)        8/8 (100%)
-``npa_gate_unit.sv``        18/18 (100%)      60/60 (100%)
-``npa_gate.sv``             39/39 (100%)      48/48 (100%)
+``npa_gate_unit.sv``        29/29 (100%)      60/60 (100%)
+``npa_gate_format.sv``      34/34 (100%)      42/42 (100%)
+``npa_gate.sv``             10/10 (100%)      8/8 (100%)
 ``npa_top.sv``              12/12 (100%)      none
-**Total**                   543/548 (99.1%)   643/644 (99.8%)
+**Total**                   625/628 (99.5%)   682/684 (99.7%)
 =========================== ================= =================
 
-The two packages carry no points.
+The package files carry no points.
 
 Seven of the reached points were reached only in ``t_random_init``, where the
 logic evaluates a random start state before reset, and count for little. They

@@ -101,7 +101,7 @@ tb-test: $(TB_RESULTS)
 	@passed=$$(cat $(TB_RESULTS) | grep -c '^PASS'); \
 	failed=0; known=0; \
 	for test in $$(cat $(TB_RESULTS) | grep -v '^PASS' | awk '{print $$3}'); do \
-	  if grep -q "^test:$$test	" dv/known_issues.tsv; then known=$$((known + 1)); \
+	  if grep -qE "^test:$$test	(all|$(CONFIG))	" dv/known_issues.tsv; then known=$$((known + 1)); \
 	  else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "tb: $$known failing tests are listed known issues"; \

@@ -761,6 +761,7 @@ package npa_tb_tests_pkg;
       int len;
       int entries_short;
       int entries_long;
+      int long_len;
       int entries_gate;
       int entries;
       int prf;
@@ -774,8 +775,11 @@ package npa_tb_tests_pkg;
 
       // Enough long shots to overfill the output FIFO by two, and enough
       // short ones to overfill the gate FIFO by four results.
+      // One shot of long records must end mid-record in a full FIFO. At eight beams,
+      // 1,024 samples fill it exactly, so every closing beat waits and nothing truncates.
       entries_short = 12;
-      entries_long = int'(OutFifoDepth) / (nbeam * (1024 / 4 + 1)) + 3;
+      long_len = (nbeam * (1024 / 4) >= int'(OutFifoDepth)) ? 2048 : 1024;
+      entries_long = int'(OutFifoDepth) / (nbeam * (long_len / 4 + 1)) + 3;
       entries_gate = int'(GateFifoDepth) / (int'(GateBeats) * nbeam) + 4;
       if (entries_gate > nlaw) entries_gate = nlaw;
       entries = entries_short;
@@ -812,7 +816,7 @@ package npa_tb_tests_pkg;
       rd_expect(RegCntLost, 0, 32'hFFFF_FFFF, "CNT_LOST after 2,048-cycle stalls");
 
       // LONG STALL OVER LONG RECORDS
-      len = 1024;
+      len = long_len;
       prf = t_prf_min(start, len);
       write_settings(start, len, 1, 0, 0, norm_default, 8);
       commit_settings();

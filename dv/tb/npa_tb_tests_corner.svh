@@ -34,6 +34,19 @@ task corner_write_knot(int law, int knot, int ch, bit [63:0] word);
   wr(law_addr(law, 8 * (128 * knot + ch) + 4), word[63:32], 4'hF, 0);
 endtask
 
+// Transmit law of bank A beside receive laws 0 .. receive_laws - 1. Law 20
+// where the bank holds it, else the last law of the bank.
+function int corner_tx_law(int receive_laws);
+  if (receive_laws >= bank_laws)
+    $fatal(
+        1,
+        "[tb] %0d receive laws and a transmit law do not fit a bank of %0d",
+        receive_laws,
+        bank_laws
+    );
+  return (receive_laws <= 20 && 20 < bank_laws) ? 20 : bank_laws - 1;
+endfunction
+
 task corner_write_header(int law, int first_word, int last_word);
   for (int w = first_word; w <= last_word; w++)
     wr(law_addr(law, 32'h2200 + 4 * w), laws[law].header_word(w), 4'hF, 0);
@@ -254,6 +267,7 @@ task t_knots();
   int max_delay;
   int positions[KnotN];
   int law;
+  int tx;
   int shift;
   longint delay64;
   longint slope;
@@ -267,8 +281,9 @@ task t_knots();
   max_delay = 40;
   prf = t_prf_min(start, len) + 20;
   positions = '{0, 10, 11, 40, 64, 65, 100, 126};
-  make_laws(0, 0, entries * nbeam, 20, max_delay, 8, adc_max / 5, len, norm_default);
-  for (int e = 0; e < entries; e++) program_entry(0, e, 20, e * nbeam);
+  tx = corner_tx_law(entries * nbeam);
+  make_laws(0, 0, entries * nbeam, tx, max_delay, 8, adc_max / 5, len, norm_default);
+  for (int e = 0; e < entries; e++) program_entry(0, e, tx, e * nbeam);
 
   // Beams 0 and 1 of each entry get the fitted segments, the rest stay integer.
   axi_jitter = 0;
@@ -321,6 +336,7 @@ task t_taper();
   int half_start;
   int grow_samples;
   int variant;
+  int tx;
   budget = 900000;
   start_block();
   clear_counters();
@@ -330,8 +346,9 @@ task t_taper();
   entries = (laws_used + nbeam - 1) / nbeam;
   prf = t_prf_min(start, len) + 20;
   grow_samples = 96;
-  make_laws(0, 0, entries * nbeam, 20, 30, 8, adc_max / 4, len, norm_default);
-  for (int e = 0; e < entries; e++) program_entry(0, e, 20, e * nbeam);
+  tx = corner_tx_law(entries * nbeam);
+  make_laws(0, 0, entries * nbeam, tx, 30, 8, adc_max / 4, len, norm_default);
+  for (int e = 0; e < entries; e++) program_entry(0, e, tx, e * nbeam);
 
   // APERTURES
   // The half-width grows from two elements to a quarter of the array by

@@ -1269,6 +1269,18 @@
 
     // WEAK ECHO
     // An echo 40 dB below full scale on every channel, behind a strong one.
+    // On fewer or narrower channels it is raised until the beam holds it as
+    // far above the summed quantization noise as 64 channels at 12 bits do
+    // (20.5 LSB times the square root of 64 / NCH), so that the fit rather
+    // than the ADC decides the error.
+    function real weak_echo_level();
+      real level;
+      real least;
+      level = real'(adc_max) / 100.0;
+      least = 2047.0 / 100.0 * $sqrt(64.0 / real'(nch));
+      return (level < least) ? least : level;
+    endfunction
+
     task t_weak_echo();
       int start;
       int len;
@@ -1299,7 +1311,7 @@
       for (int e = 0; e < laws_used; e++) begin
         set_gate(e, 3, 0, 65535, 60000, 1'b1);
         if (e >= cases) continue;
-        weak_amp  = real'(adc_max) / 100.0;
+        weak_amp  = weak_echo_level();
         centre[e] = 150.0 + real'($urandom_range(0, 20)) + random_fraction();
         add_echo(e, EchoBurst, centre[e], weak_amp, 4.0, 0.0, 16.0 / SampleMhz, 0.0,
                  random_phase());

@@ -727,8 +727,8 @@
       runs  = 16;
       a_tx  = 10;
       a_rx  = 0;
-      b_tx  = bank_laws + 30;
-      b_rx  = bank_laws + 20;
+      b_tx  = bank_laws + 30 % bank_laws;
+      b_rx  = bank_laws + 20 % bank_laws;
       make_laws(0, a_rx, nbeam, a_tx, 20, 8, adc_max / 5, len, norm_default);
       make_laws(1, b_rx - bank_laws, nbeam, b_tx - bank_laws, 30, 8, adc_max / 5, len,
                 norm_default);
@@ -1540,6 +1540,8 @@
       int prf;
       int entries;
       int law;
+      int rx_first;
+      int tx;
       int saved_noise;
       int saved_echo[int];
       longint t;
@@ -1555,19 +1557,30 @@
       entries = 3;
       len = 64;
 
+      // LAWS
+      // Receive laws from 40 and transmit law 10 where the bank holds them. A
+      // small bank starts the receive laws at 0, and the transmit law moves
+      // past them where they would reach it.
+      if (entries * nbeam >= bank_laws) begin
+        $fatal(1, "[tb] %0d receive laws and a transmit law do not fit a bank of %0d",
+               entries * nbeam, bank_laws);
+      end
+      rx_first = (40 + entries * nbeam <= bank_laws) ? 40 : 0;
+      tx = (rx_first > 10 || rx_first + entries * nbeam <= 10) ? 10 : rx_first + entries * nbeam;
+
       // DELAY CLAMP
       start = dly_max + 20;
       prf = t_prf_min(start, len) + 20;
-      make_laws(0, 40, entries * nbeam, 10, 20, 8, adc_max / 5, len, norm_default);
-      for (int e = 0; e < entries; e++) program_entry(0, e, 10, 40 + e * nbeam);
+      make_laws(0, rx_first, entries * nbeam, tx, 20, 8, adc_max / 5, len, norm_default);
+      for (int e = 0; e < entries; e++) program_entry(0, e, tx, rx_first + e * nbeam);
       axi_jitter = 0;
-      law = 40;
+      law = rx_first;
       laws[law].delay[5] = dly_max;
       write_knot(law, 0, 5, knot_fields(64 * dly_max + 62, 0, 0));
-      law = 40 + nbeam;
+      law = rx_first + nbeam;
       laws[law].delay[9] = 2;
       write_knot(law, 0, 9, knot_fields(2 * 64, -(1 << 17), 0));
-      law = 40 + 2 * nbeam;
+      law = rx_first + 2 * nbeam;
       laws[law].delay[7] = dly_max;
       write_knot(law, 0, 7, knot_fields(64 * dly_max + 60, 0, 0));
       axi_jitter = 30;
@@ -1612,8 +1625,8 @@
       commit_settings();
       saved_noise = adc_noise;
       for (int b = 0; b < nbeam; b++) begin
-        saved_echo[40+b]  = laws[40+b].echo_n;
-        laws[40+b].echo_n = -1;
+        saved_echo[rx_first+b]  = laws[rx_first+b].echo_n;
+        laws[rx_first+b].echo_n = -1;
       end
       adc_noise = 0;
       wr(RegPrfPeriod, prf, 4'hF, 0);

@@ -185,6 +185,12 @@
       laws[law].normalize = normalize;
     endfunction
 
+    // Gate threshold for an echo of the given ADC LSB. The output scale does
+    // not depend on ADC_W, so the thresholds are set as at 12 bits.
+    function int tof_level(real amplitude);
+      return int'(amplitude * real'(1 << (16 - adc_w)) / 16.0);
+    endfunction
+
     // Bursts of the same size on every channel, in ADC LSB.
     function void tof_bursts(int law, int len, int count, real amplitude, real sigma);
       real centre;
@@ -264,9 +270,9 @@
       // ECHOES AND GATES
       for (int law = 0; law < laws_used; law++) begin
         tof_bursts(law, len, 4, amplitude, 3.0);
-        set_gate(law, 0, len / 4, len / 2, int'(amplitude) * 4, 1'b1);
-        set_gate(law, 1, 0, 65535, int'(amplitude) * 2, 1'b1);
-        set_gate(law, 2, 3 * len / 4, len, int'(amplitude), 1'b1);
+        set_gate(law, 0, len / 4, len / 2, tof_level(amplitude) * 4, 1'b1);
+        set_gate(law, 1, 0, 65535, tof_level(amplitude) * 2, 1'b1);
+        set_gate(law, 2, 3 * len / 4, len, tof_level(amplitude), 1'b1);
         set_gate(law, 3, 0, 10, 100, 1'b1, 1'b1);
       end
       echo_program(laws_used, entries, 1);
@@ -334,10 +340,10 @@
         tof_aperture(law, 1'b1, 16 * (nch / 2) + 8 * (law % 3), 16, ((quarter - 16) * 65536) / len,
                      quarter, 2, growth_start, normalize);
         tof_bursts(law, len, 5, amplitude, 3.0);
-        set_gate(law, 0, len / 3, len / 3, int'(amplitude) * 3, 1'b1);
-        set_gate(law, 1, 0, 65535, int'(amplitude) * 2, 1'b1);
-        set_gate(law, 2, 2 * len / 3, len, int'(amplitude) * 2, 1'b1);
-        set_gate(law, 3, 4, 20, int'(amplitude), 1'b1, 1'b1);
+        set_gate(law, 0, len / 3, len / 3, tof_level(amplitude) * 3, 1'b1);
+        set_gate(law, 1, 0, 65535, tof_level(amplitude) * 2, 1'b1);
+        set_gate(law, 2, 2 * len / 3, len, tof_level(amplitude) * 2, 1'b1);
+        set_gate(law, 3, 4, 20, tof_level(amplitude), 1'b1, 1'b1);
       end
       echo_program(laws_used, entries, 1);
       wr(RegIrqEnable, IrqAll, 4'hF, 0);
