@@ -111,42 +111,36 @@ Results
 -------
 
 The figures below are of the RTL with the Hilbert, fit-span, growth-start and
-aperture-gain changes, laid out with the settings above.
+aperture-gain changes, laid out with the settings above, by ``make pnr``.
 
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 Layout   Cells        Macros    Open     Router     Setup, WC   Hold, WC    Setup, BC   Hold, BC
          (synthesis)            nets     DRC        (ps)        (ps)        (ps)        (ps)
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
-top      255,893      148       left     1,982      not timed   not timed   not timed   not timed
+top      255,311      184       0        0          +236.4      +43.7       +1,247.2    +13.9
 dgen     243,425      0         0        0          +168.8      +59.8       +1,200.1    +22.3
 sum      163,469      0         0        0          +228.8      +42.5       +1,215.4    +13.8
-post     133,248      32        left     4,935      not timed   not timed   not timed   not timed
+post     133,754      64        0        0          +12.8       +38.1       +1,127.5    +13.8
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 
-- ``dgen`` and ``sum`` ran to completion and pass the report check. They took
-  9 and 6 minutes on three threads.
-- ``top`` and ``post`` did not close. Detailed routing stops with unrouted
-  nets and with violations nearly all on M4 at the pin edges of the
-  ``fakeregfile_128x64`` macros of the output FIFO and the gate FIFO (1,965 of
-  1,979 listed in ``top``, 4,882 of 4,887 in ``post``), so the flow ends there
-  and there are no sign-off timing figures. After global routing ``top`` had a
-  worst setup slack of +298.5 ps at WC and a worst hold slack of +9.9 ps at
-  BC. ``post`` had +1.2 ps setup at WC and -17.1 ps hold at BC, on the path
-  from the input port ``fir_b_i[143]`` to ``u_fir.term_q[40][37]``, where the
-  50 ps minimum input delay meets a clock latency of about 300 ps.
-- At synthesis every layout meets the clock by the layout estimate: ``top``
-  by 54 ps, ``dgen`` by 221 ps, ``sum`` by 236 ps and ``post`` by 54 ps.
-- ``make gls`` passes on the default build (779,517 cells, 374 macros). The
+- Every layout routes every net with no router DRC violation and meets setup
+  and hold at both corners, and ``check_layout.py`` passes on each.
+- The worst setup path of ``post`` ends at the TCG gain register
+  (``u_tcg.gain_q``), and its worst hold path at BC is on the FIR delay line.
+  The worst hold path of ``top`` at BC ends at a data pin of a delay RAM
+  macro.
+- ``dgen`` and ``sum`` were laid out from the RTL before the 1R1W RAM wrapper
+  dropped ``fakeregfile_128x64``. Neither unit instantiates that wrapper, so
+  their netlists do not change with it. ``top`` and ``post`` were laid out from
+  the RTL of this tree. On 8 shared cores ``top`` took about 12 minutes and the
+  units 6 to 13 minutes each.
+- The equivalence check proved the routed netlists of ``dgen``, ``sum`` and
+  ``post`` equal to their RTL, in 2 to 5 minutes each, starting from
+  ``rst_ni`` low for three cycles.
+- ``make gls`` passes on the default build (782,342 cells, 538 macros). The
   netlist runs 32,475 cycles in about five minutes, and ``make gls-rtl`` passes
-  on the same test. Both stream ``tlast`` outputs are now known from the end
-  of reset on.
-- The equivalence check proved the routed netlists of ``dgen`` and ``sum``
-  equal to their RTL, in about two and three minutes. On the routed netlist of
-  ``top`` (from the run with vias kept inside the M4 pins, which a final
-  mending step left with every net routed) it gave no answer after 40 minutes,
-  because 6,662 registers found no partner without a named reset. The check
-  now starts from ``rst_ni`` low for three cycles. ``sum`` proved again in
-  that form, and ``top`` has not been run again.
+  on the same test. Both stream ``tlast`` outputs are known from the end of
+  reset on.
 
 RAM macro pin access
 ~~~~~~~~~~~~~~~~~~~~
@@ -155,9 +149,10 @@ The ``fakeregfile_128x64`` abstract places its VDD and VSS pins on M4 from
 0.048 um inside the pin edge, while the signal pins end at 0.024 um and the
 M4 obstruction starts only at 0.1 um. A signal pin level with a supply pin
 cannot be reached without a spacing, end-of-line or short violation against
-it. The count depends on each instance's pin access, from a handful to about
-450 per macro, and neither more channel room (a 2 or 5 um halo), vias kept
-inside the pins nor off-track routing cleared it:
+it. With that macro in the output and gate FIFOs, the reduced block ended
+detailed routing with unrouted nets and 1,982 violations, and ``post`` with
+4,935, nearly all on M4 at those pin edges. Neither more channel room (a 2 or
+5 um halo), vias kept inside the pins nor off-track routing cleared it:
 
 =====================================  ==========================
 Settings of the reduced block          Router DRC violations
@@ -169,12 +164,10 @@ Settings of the reduced block          Router DRC violations
 =====================================  ==========================
 
 The ``fakeregfile_64x64`` abstract leaves 0.072 um between the two pin kinds,
-and its instances routed without a violation in every run. With the 1R1W RAM
-wrapper limited to ``fakeregfile_64x64`` and ``fakeregfile_32x46`` (a trial, not
-the RTL of this tree), the reduced block had 255,311 cells and 184
-macros, routed with no violation and no open net, and met timing with
-+236.4 ps setup and +43.7 ps hold at WC, and +1,247.2 ps setup and +13.9 ps
-hold at BC. The layout took 11 minutes on four threads.
+and its instances routed without a violation in every run. The 1R1W RAM
+wrapper therefore offers only ``fakeregfile_64x64`` and ``fakeregfile_32x46``.
+The same RAMs take twice as many macros (184 instead of 148 in the reduced
+block, 538 instead of 374 in the default build).
 
 Gate-level test
 ---------------

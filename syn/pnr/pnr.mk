@@ -58,7 +58,7 @@ $(PNR_ROOT)/$(1)/equiv/reference.v: $(RTL_F) $$(PNR_RTL) syn/pnr/pnr.mk
 	  > $$(@D)/reference.log 2>&1 || { tail -n 20 $$(@D)/reference.log; rm -f $$@; exit 1; }
 
 pnr-equiv-$(1): $(PNR_ROOT)/$(1)/flow.done $(PNR_ROOT)/$(1)/equiv/reference.v
-	$$(call PNR_EQUIV,$(PNR_ROOT)/$(1)/equiv,$(PNR_TOP_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/reference.v),$(abspath $(PNR_ROOT)/$(1)/flow/results/asap7/$(1)/base/6_final.v),$(abspath $(PNR_ROOT)/$(1)/synth/stages),$(PNR_EQUIV_TIME_LIMIT)) \
+	( $$(call PNR_EQUIV,$(PNR_ROOT)/$(1)/equiv,$(PNR_TOP_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/reference.v),$(abspath $(PNR_ROOT)/$(1)/flow/results/asap7/$(1)/base/6_final.v),$(abspath $(PNR_ROOT)/$(1)/synth/stages),$(PNR_EQUIV_TIME_LIMIT)) ) \
 	  > $(PNR_ROOT)/$(1)/equiv/run.log 2>&1 \
 	  && echo "$(1): routed netlist equal to the RTL" \
 	  || { tail -n 20 $(PNR_ROOT)/$(1)/equiv/run.log; echo "$(1): equivalence not proved"; exit 1; }
