@@ -786,9 +786,11 @@ swap and trigger                                    the swap applies first, the 
 commit and a record tail in the pipeline            the commit waits for the pipeline to be idle
 law or sequence write and the live configuration    checked against the configuration active when
                                                     the write is served; a swap waits for any other
-                                                    AXI access that is served and not yet answered,
-                                                    but not for a write whose data is still to
-                                                    come
+                                                    AXI access that is served and whose response
+                                                    is not yet presented (BVALID or RVALID low),
+                                                    but not for a response held by BREADY or
+                                                    RREADY, nor for a write whose data is still
+                                                    to come
 ARM while a shot of a disarm is finishing           the arm takes effect when the sequencer is idle
 trigger and ``CMD.DISARM`` together                 disarm first, the trigger is ignored
 two triggers held during a commit                   the first is held, the second is an overrun

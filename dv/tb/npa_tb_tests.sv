@@ -48,6 +48,7 @@ package npa_tb_tests_pkg;
       if (!found) run_corner_test(test_name, found);
       if (!found) run_tof_test(test_name, found);
       if (!found) run_regs_test(test_name, found);
+      if (!found) run_cover_test(test_name, found);
       if (!found) $fatal(1, "[tb] unknown test %s", test_name);
       finish_test();
     endtask
@@ -57,6 +58,7 @@ package npa_tb_tests_pkg;
 `include "npa_tb_tests_corner.svh"
 `include "npa_tb_tests_tof.svh"
 `include "npa_tb_tests_regs.svh"
+`include "npa_tb_tests_cover.svh"
 
 
     // Register reset values, access types, clamps, W1C, SLVERR and ordering.

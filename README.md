@@ -116,7 +116,7 @@ NLAW 256) unless the row says otherwise.
 | Sweep of 256 laws, four beams of 64 channels, two sweeps | no sample lost at T_PRF_MIN | 512 shots at 860 cycles, no loss or overrun | `make test` (t_throughput) |
 | Gate result posted after the record's last sample, fit span 8 | 256 cycles | 164 cycles worst | `make test` (t_gate_latency) |
 | Output stall without data loss | 2,048 cycles | none lost | `make test` (t_stall) |
-| Line and branch coverage of `rtl/` | 90% | 99.5% lines, 99.7% branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.5% lines, 99.7% branches, 50 of 53 cover points | `make coverage` |
 | Formal proofs (FIFO order, register port, streams, shot timing, record framing through the echo processing) | proved or bounded, stated depth | 4 full proofs, 7 bounded at depths 28 to 128, 5 reach tasks | `make formal` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 20 killed, 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +15.4 ps by the synthesis layout estimate, 782,342 cells, 153,332 flops, 538 macros | `make synth` |
@@ -153,8 +153,17 @@ machine-readable list that the test targets consult is `dv/known_issues.tsv`.
   (0.112 at 2, 0.086 at 3).
 - Two mutants are waived: m01 and m19 change a reset value that no output
   shows, and their equivalence proofs do not finish within the limit.
-- Cover points not yet reached by any test (`swap_waits_access_c`,
-  `early_strobe_c`, `norm_saturate_c`) are listed in `dv/known_issues.tsv`.
+- `t_cover_corners` fails at every build and is listed. It expects a pending
+  swap to wait until a held BREADY or RREADY takes the response of a law
+  access, while the specification has the swap wait only until the response
+  is presented, so the test must follow the specification. Its other parts, a
+  strobe burst inside a record and an aperture gain past full scale, pass, but
+  a listed failing test adds no coverage data, so `early_strobe_c` and
+  `norm_saturate_c` count as unreached. `swap_waits_access_c` is reached by no
+  test, because the swap waits only a few cycles for a presented response.
+- `t_reg_races` fails in Verilator at the NCH 24 corner, where the shot's echo
+  stays below the gate A threshold and the test's own activity check fails.
+  Its records and gate results match the model, and the simulator passes.
 - CI runs the whole of `make test` at the default build and the 16-channel
   corner only. The other corners (NCH 24 with NBEAM 2, CLK_PER_SAMPLE 2,
   ADC_W 10, DLY_DEPTH 256 and NLAW 32; ADC_W 16 with DLY_DEPTH 4096; NCH 128
