@@ -136,7 +136,10 @@ post     133,754      64        0        0          +12.8       +38.1       +1,1
   units 6 to 13 minutes each.
 - The equivalence check proved the routed netlists of ``dgen``, ``sum`` and
   ``post`` equal to their RTL, in 2 to 5 minutes each, starting from
-  ``rst_ni`` low for three cycles.
+  ``rst_ni`` low for three cycles. On ``top`` it gave no answer: after its
+  3,600 s budget it reported 6,662 registers without a partner and ended
+  inconclusive (exit 2), so the routed netlist of the reduced block is not
+  proved equal to its RTL.
 - ``make gls`` passes on the default build (782,342 cells, 538 macros). The
   netlist runs 32,475 cycles in about five minutes, and ``make gls-rtl`` passes
   on the same test. Both stream ``tlast`` outputs are known from the end of
