@@ -1,4 +1,4 @@
-// Symmetric 64-tap FIR over interleaved beams with pre-adders and a pipelined adder tree.
+// 64-tap FIR over interleaved beams with mirrored-pair pre-adders and a pipelined adder tree.
 `include "npa_assert.svh"
 
 module npa_post_fir
