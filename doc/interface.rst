@@ -497,8 +497,9 @@ FIFO is full then, it waits in a slot of its beam outside the FIFO and is
 written ahead of any data beat as soon as an entry frees. While a beam's slot is
 occupied, a record of that beam that starts is dropped whole and counted in the
 beam's LOST count and in ``CNT_LOST``. A record is thus delivered whole,
-delivered truncated with a closing beat, or counted as lost. A record with
-TRUNC set counts once in ``CNT_TRUNC``.
+delivered truncated with a closing beat, or counted as lost. A record that
+drops a data beat counts once in ``CNT_TRUNC``. An aborted record that dropped
+no data beat has TRUNC set in its closing beat and does not count.
 
 At the highest record rate the FIFO fills at 1/4 beat per cycle, so a stall of
 2,048 cycles fills about 520 entries and loses nothing.
@@ -543,7 +544,8 @@ active configuration allows it, and a table is in use when the active
 configuration selects it and its ``SEQ_LEN`` is not zero.
 
 The sweep position is the entry the next accepted trigger uses. It starts at 0
-on every arm and advances on each accepted trigger. After the last entry it
+on every arm and advances in the setup of each accepted trigger (`Status
+events`_ gives the cycle). After the last entry it
 returns to 0, which is a sweep boundary. An entry is skipped, with no fire and
 no records, when a law of the shot lies in a bank that is not allowed
 (``ERR.SKIP_BANK``) or when the transmit law and the first receive law lie in
@@ -562,7 +564,9 @@ progress, or disarmed with no shot in progress. A pending swap never applies in
 mid-shot, and a shot reads laws only from the configuration latched at its
 setup. A trigger that arrives while a swap is pending at a boundary is held and
 fires once the swap has applied, so a swap and a trigger in the same cycle
-apply the swap first.
+apply the swap first. A swap that leaves an armed block with an active
+``SEQ_LEN`` of zero disarms it, and a trigger held at that boundary is dropped
+without a count.
 
 Channel settings (``DC_SHIFT`` and the gain trims) act on every strobe, armed
 or not. The first strobe that uses committed values is given under
@@ -577,10 +581,12 @@ processing and gates. A trigger that arrives while a commit is pending at a
 boundary is held (one trigger, further ones count as overruns) and fires once
 the commit has applied, at most T_DRAIN cycles after it arrived.
 
-Abort and watchdog. ``CMD.ABORT`` or a gap of more than ``WDOG`` cycles between
-strobes while a shot is in progress ends the shot. Records of the shot that
+Abort and watchdog. ``CMD.ABORT``, or a shot in progress that has seen no
+strobe in ``WDOG`` + 1 cycles in a row, ends the shot. Records of the shot that
 have started get closing beats with ABORT set (and ``tuser`` TRUNC), and gate
-results with ABORT set. The closing beat of an aborted record counts the samples of the
+results with ABORT set. An abort that takes effect after the strobe of the
+shot's last formed sample ends nothing: its records complete normally, and the
+block still disarms and raises ``IRQ.ABORT_END``. The closing beat of an aborted record counts the samples of the
 data beats delivered before the abort and has OVR and CLAMP clear, and its gate
 result has zero gate fields and OVR and CLAMP clear. A shot aborted in setup
 produces nothing. The abort travels down the
@@ -613,10 +619,8 @@ channel settings first apply to the first strobe in cycle c + 1 or later, and
 earlier strobes finish with the old values. A commit in cycle c takes every
 shadow write with h <= c - 2, and later writes wait for the next commit. On an
 idle block with an idle pipeline a commit applies in cycle h + 2, and its values
-act from the cycle in which ``BVALID`` rises. A status event is counted in the
-cycle after its cause: the overrange bits of a strobe in cycle t, and a
-trigger lost in cycle t, are events of cycle t + 1 for the W1C, RC and read
-rules below. ``irq_o`` in cycle t is the OR of
+act from the cycle in which ``BVALID`` rises. Every status event counts in the cycle
+that `Status events`_ gives. ``irq_o`` in cycle t is the OR of
 IRQ_STATUS AND IRQ_ENABLE as they read in cycle t, so it rises in cycle c + 1
 for a swap or a commit.
 
@@ -644,6 +648,70 @@ tables                     cycle h + 2 and stored before ``BVALID`` rises;
                            a shot uses the data once a swap has brought its
                            bank or table into use
 ========================== =================================================
+
+Status events
+~~~~~~~~~~~~~
+
+An event that counts in cycle e is returned by a read whose AR handshake
+completes in cycle e or later. It survives a W1C or RC write with h = e - 1 and
+is cleared by one with h >= e. In the table, t_s is the cycle of the strobe from
+which record sample n of a shot is formed (W = F + S + n + D_MIN, with n from -R
+to L + R - 1), b is the beam, and t, t_F and c are as in `Time base`_ and above.
+Sample n of beam b reaches the output stage of the record stream in cycle
+t_s + b + 1 + T_OUT, with
+
+   T_OUT = 70 + ceil(log2 ``NCH``) + log2 N_H      (80 at the default build)
+
+A data beat is written to the output FIFO, or dropped, in the output stage
+cycle of sample r + R - 1, where r = min(4D (j + 1), L) - 1 is the last record
+sample of beat j and D the decimation.
+
+========================================== ================================================ ================
+Event                                      Cause                                            Counts in cycle
+========================================== ================================================ ================
+ERR.STROBE                                 a strobe in cycle t fewer than ``CPS`` cycles    t + 1
+                                           after the previous strobe
+``OVR_CH`` bit i, ERR.OVERRANGE            a strobe in cycle t with ``adc_ovr_i[i]`` set    t + 1
+``CNT_OVERRUN``, IRQ.OVERRUN               a trigger in cycle t that is lost                t + 1
+ERR.SKIP_BANK, ERR.SKIP_SPLIT, CNT_SKIPPED the entry of a trigger accepted in cycle t is    t + 4
+                                           skipped
+``CNT_SHOTS``                              the fire strobe in cycle t_F                     t_F + 1
+ERR.TX_CUT                                 a cut pulse of the shot fired in cycle t_F       t_F + 2
+ERR.CLAMP                                  a clamped delay of sample n of beam b            t_s + b + 6
+``CNT_TRUNC``, IRQ.TRUNC                   the first data beat of a record that is          u + 1
+                                           dropped, in output stage cycle u
+``CNT_LOST``                               a record dropped whole, whose sample n = -R is   u + 1
+                                           in the output stage in cycle u
+``CNT_GATE_DROP``, IRQ.GATE_DROP           a gate result dropped, whose beat 0 would have   u
+                                           been written to the gate FIFO in cycle u
+``CNT_SWEEPS``, IRQ.SWEEP_END              beat 7 of the sweep's last gate result written   u + 2
+                                           to the gate FIFO in cycle u, or due then for a
+                                           dropped result
+ERR.START_CLAMP                            a write with h of ``START_DELAY`` below R        h + 1
+ERR.ARM_REFUSED                            an arm acted on in cycle x with an active        x + 1
+                                           ``SEQ_LEN`` of zero (x = h + 2 unless the arm
+                                           waits for the sequencer)
+ERR.WDOG, IRQ.ABORT_END                    the first cycle w in which a shot is in progress w + 1
+                                           and no strobe came in cycles w - ``WDOG`` to w
+IRQ.ABORT_END                              a ``CMD.ABORT`` write with h, with or without a  h + 3
+                                           shot in progress
+IRQ.SWAP, IRQ.COMMIT                       a swap or a commit that applies in cycle c       c
+IRQ.ERROR                                  an ERR bit that reads 0 is set                   as that bit
+========================================== ================================================ ================
+
+A gate result is written with beat 0 in cycle u and beat 7 in cycle u + 7, and
+with ``m_gate_tready`` high and the gate FIFO empty, beat 0 is valid at the port
+in cycle u + 1. When the sweep's last entry is skipped, the end marker counts
+two cycles after it reaches the gates, which is after every earlier result has
+been written or dropped.
+
+STATUS is state, not an event, so a read with AR handshake in cycle a returns
+its fields as they are in cycle a + 1. After a trigger accepted in cycle t,
+SEQ_STATE reads 1 from t + 1, 2 from t + T_SETUP + 1, 3 from t_F + 1 and 0 from
+t_last + ``NBEAM`` (from t + 4 when the entry is skipped), and POSITION reads the
+next entry from t + 4, as does ARMED after the last entry of a sweep with
+``CTRL.SINGLE`` set. A trigger held during a commit shows SEQ_STATE 4 from the
+cycle after it.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -755,7 +823,7 @@ trigger while a shot is busy                    ``CNT_OVERRUN`` + 1, IRQ.OVERRUN
                                                 the position does not advance
 strobe fewer than ``CPS`` cycles after the last ERR.STROBE; records keep their length and
                                                 framing, their content is not specified
-no strobe for ``WDOG`` cycles in a shot         as ``CMD.ABORT``, ERR.WDOG
+no strobe in ``WDOG`` + 1 cycles of a shot      as ``CMD.ABORT``, ERR.WDOG
 entry with a law in a bank that is not allowed  skipped, ERR.SKIP_BANK, ``CNT_SKIPPED``
 entry with tx and rx laws in different banks    skipped, ERR.SKIP_SPLIT, ``CNT_SKIPPED``
 delay outside 0 .. DLY_MAX                      clamped, ERR.CLAMP, record flag CLAMP
@@ -780,8 +848,8 @@ Requests that meet
 Requests in one cycle or on one resource            Outcome
 =================================================== ================================================
 AXI write and read waiting together                 the write is served first
-counter increment and clearing write                the counter becomes 1 if it incremented
-W1C clear and a new set of the same bit             the bit stays set
+counter event in cycle h + 1 of a clearing write    the counter becomes 1
+W1C clear and a set of the same bit in cycle h + 1  the bit stays set
 swap and trigger                                    the swap applies first, the trigger is held
 commit and a record tail in the pipeline            the commit waits for the pipeline to be idle
 law or sequence write and the live configuration    checked against the configuration active when
