@@ -600,7 +600,10 @@ The register slave serves one transaction at a time. AW and W may arrive in
 either order, and a write is served once both have been taken. A write whose
 address has been taken holds the slave until its data is taken, so a read
 presented meanwhile is served after it. When a write and a read are both waiting in one cycle, the write
-is served first, so a read of the same register returns the new value. Every
+is served first, so a read of the same register returns the new value. For this
+``ARREADY`` is low in every cycle in which ``AWVALID`` or ``WVALID`` is high or
+half of a write has been taken, so it depends on those two inputs within the
+cycle. Every
 transfer gets OKAY unless the error table says SLVERR, and a refused write has
 no side effect. Partial ``wstrb`` is allowed on registers (bytes not enabled
 keep their value) but refused on law memory and sequence tables.
