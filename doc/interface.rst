@@ -652,6 +652,11 @@ tables                     cycle h + 2 and stored before ``BVALID`` rises;
                            bank or table into use
 ========================== =================================================
 
+A law memory or sequence table read whose AR handshake completes in cycle a is
+checked against the configuration active in cycle a + 2, one cycle later than a
+register read. Such an access, read or write, is served from cycle a + 2 or
+h + 2 until its response is presented (``RVALID`` or ``BVALID`` high).
+
 Status events
 ~~~~~~~~~~~~~
 
@@ -855,13 +860,12 @@ counter event in cycle h + 1 of a clearing write    the counter becomes 1
 W1C clear and a set of the same bit in cycle h + 1  the bit stays set
 swap and trigger                                    the swap applies first, the trigger is held
 commit and a record tail in the pipeline            the commit waits for the pipeline to be idle
-law or sequence write and the live configuration    checked against the configuration active when
-                                                    the write is served; a swap waits for any other
-                                                    AXI access that is served and whose response
-                                                    is not yet presented (BVALID or RVALID low),
-                                                    but not for a response held by BREADY or
-                                                    RREADY, nor for a write whose data is still
-                                                    to come
+law or sequence access and the live configuration   checked against the configuration active when
+                                                    the access is served; a swap waits while a law
+                                                    or sequence access is served, but not for a
+                                                    response held by BREADY or RREADY, a write
+                                                    whose data is still to come, or a register
+                                                    access
 ARM while a shot of a disarm is finishing           the arm takes effect when the sequencer is idle
 trigger and ``CMD.DISARM`` together                 disarm first, the trigger is ignored
 two triggers held during a commit                   the first is held, the second is an overrun
