@@ -288,7 +288,7 @@ module npa_seq
         SeqHold: begin
           if (cmd_disarm_i) begin
             state_d = SeqIdle;
-          end else if (!cfg_hold_i && sweep_i.seq_len == '0) begin
+          end else if (sweep_i.seq_len == '0) begin
             // A swap that left the sweep without entries drops the held trigger.
             armed_d = 1'b0;
             state_d = SeqIdle;
