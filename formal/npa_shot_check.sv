@@ -190,7 +190,9 @@ module npa_shot_check
           end
         end
         PhaseSetup: begin
-          if (abandon) begin
+          // A skipped entry does not fire, and the shot of a later edge may then fire at
+          // any time, so an edge in setup ends the check unless the entry is known valid.
+          if (abandon || (trig_edge && !MUST_FIRE)) begin
             phase_q <= PhaseDone;
           end else if (adc_strobe_i && count_q >= CountW'(FireMin)) begin
             phase_q <= PhaseFire;
