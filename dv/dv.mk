@@ -12,7 +12,8 @@ TB_TESTS         := t_regs t_sweep_int t_decim_env t_reset_traffic t_random_init
 TB_SIMS          ?= sim verilator
 TB_INCLUDES      := dv/tb/npa_tb_tests_sweep.svh dv/tb/npa_tb_tests_echo.svh \
                     dv/tb/npa_tb_tests_corner.svh dv/tb/npa_tb_tests_tof.svh \
-                    dv/tb/npa_tb_tests_regs.svh dv/tb/npa_tb_tests_cover.svh
+                    dv/tb/npa_tb_tests_regs.svh dv/tb/npa_tb_tests_cover.svh \
+                    dv/tb/npa_tb_tests_events.svh
 
 include dv/tb/tests_sweep.mk
 include dv/tb/tests_echo.mk
@@ -20,6 +21,8 @@ include dv/tb/tests_corner.mk
 include dv/tb/tests_tof.mk
 include dv/tb/tests_regs.mk
 include dv/tb/tests_cover.mk
+include dv/tb/tests_events.mk
+include dv/tb/tests_seq.mk
 TB_TIME_LIMIT    ?= 1200
 
 # Fixed seed of each test

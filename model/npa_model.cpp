@@ -63,6 +63,7 @@ constexpr uint32_t kCmdAbort = 1u << 2;
 constexpr uint32_t kCmdSwap = 1u << 3;
 constexpr uint32_t kCmdCommit = 1u << 4;
 
+constexpr int kErrStrobe = 0;
 constexpr int kErrClamp = 1;
 constexpr int kErrTxCut = 2;
 constexpr int kErrSkipBank = 3;
@@ -194,6 +195,10 @@ void Model::bump(int word) { status_.set(event_stamp(), word, 1); }
 
 void Model::raise_irq(uint32_t bits) { status_.set(event_stamp(), StatusFile::kIrq, bits); }
 
+void Model::set_err_later(int cycles, int bit) {
+  status_.set(later_stamp(cycles), StatusFile::kErr, 1u << bit);
+}
+
 // TIMING
 void Model::use_cycle(int64_t cycle) {
   timed_ = true;
@@ -206,8 +211,10 @@ Stamp Model::stamp_at(int64_t key) { return Stamp{key, ++order_, true}; }
 
 Stamp Model::event_stamp() { return timed_ ? stamp_at(event_key_) : Stamp{0, ++order_, false}; }
 
-Stamp Model::next_event_stamp() {
-  return timed_ ? stamp_at(event_key_ + 2) : Stamp{0, ++order_, false};
+Stamp Model::next_event_stamp() { return later_stamp(1); }
+
+Stamp Model::later_stamp(int cycles) {
+  return timed_ ? stamp_at(event_key_ + 2 * int64_t{cycles}) : Stamp{0, ++order_, false};
 }
 
 Model::Channel Model::channel_of(const Settings& s) const {
@@ -664,10 +671,11 @@ void Model::command(uint32_t bits) {
     commit_request_ = Request{true, timed_, write_cycle_, request_key, kKeyStart};
   }
 
+  // Commands act in cycle h + 2, and ABORT_END counts in h + 3.
   if (bits & kCmdAbort) {
     abort_shot();
     abort_by_command_ = true;
-    raise_irq(kIrqAbortEnd);
+    status_.set(next_event_stamp(), StatusFile::kIrq, kIrqAbortEnd);
   }
   if (stop) {
     armed_ = false;
@@ -685,9 +693,10 @@ void Model::command(uint32_t bits) {
   try_boundary();
 }
 
+// A refused arm acted on in cycle x counts in x + 1.
 void Model::arm() {
   if (active_sweep_.seq_len == 0) {
-    set_err(kErrArmRefused);
+    set_err_later(1, kErrArmRefused);
     return;
   }
   armed_ = true;
@@ -778,11 +787,15 @@ void Model::swap_at(int64_t cycle) {
   if (swap_pending_) apply_swap(stamp_at(event_key(cycle)));
 }
 
+// A deferred arm is acted on in the first idle cycle, t_last + NBEAM.
 void Model::after_shot() {
   shot_.active = false;
   if (arm_deferred_) {
     arm_deferred_ = false;
+    const int64_t key = event_key_;
+    if (timed_) event_key_ += 2 * int64_t{config_.nbeam};
     arm();
+    event_key_ = key;
   }
   try_boundary();
 }
@@ -840,6 +853,21 @@ int Model::fire() {
     if (position_ == static_cast<int>(active_sweep_.seq_len) - 1) sweep_end();
     advance_position();
   }
+}
+
+// A trigger accepted in cycle t whose entry is skipped counts the skip in t + 4. An entry that
+// fires is left to fire(), and a trigger held at a boundary is left to it as well.
+int Model::trigger_at(int64_t cycle) {
+  use_cycle(cycle);
+  if (wall_ == 0 || shot_.active || !armed_ || active_sweep_.seq_len == 0) return -1;
+  if (position_ == 0 && (swap_pending_ || commit_pending_)) return -1;
+  const uint32_t raw = seq_[active_sweep_.table][position_];
+  use_cycle(cycle + 4);
+  if (entry_valid(raw, true)) return 0;
+  bump(StatusFile::kCntSkipped);
+  if (position_ == static_cast<int>(active_sweep_.seq_len) - 1) sweep_end();
+  advance_position();
+  return 1;
 }
 
 void Model::start_shot(uint32_t raw) {
@@ -904,9 +932,10 @@ void Model::start_shot(uint32_t raw) {
       cut = true;
     }
   }
-  if (cut) set_err(kErrTxCut);
+  // The fire strobe in cycle t_F counts a shot in t_F + 1 and a cut pulse in t_F + 2.
+  if (cut) set_err_later(2, kErrTxCut);
 
-  bump(StatusFile::kCntShots);
+  status_.set(next_event_stamp(), StatusFile::kCntShots, 1);
   advance_position();
 }
 
@@ -929,9 +958,11 @@ void Model::strobe_at(int64_t cycle, const int* adc, const int* ovr) {
   if (strobes_timed_ && cycle <= last_strobe_cycle_) {
     throw std::logic_error("strobe cycles must increase");
   }
+  const bool early = strobes_timed_ && cycle - last_strobe_cycle_ < config_.cps;
   strobes_timed_ = true;
   last_strobe_cycle_ = cycle;
   use_cycle(cycle);
+  if (early) set_err_later(1, kErrStrobe);
   take_channel_changes(seen_in(cycle));
   channel_strobe(adc, ovr);
   if ((wall_ & 0xFF) == 0) forget_history();
@@ -985,7 +1016,8 @@ void Model::form_sample(int64_t n) {
     return ring_[channel][index & ring_mask_];
   };
 
-  for (BeamShot& beam : shot_.beams) {
+  for (size_t b = 0; b < shot_.beams.size(); b++) {
+    BeamShot& beam = shot_.beams[b];
     beam.delay.load(static_cast<int>(n));
     int64_t sum = 0;
     uint32_t wsum = 0;
@@ -1014,9 +1046,10 @@ void Model::form_sample(int64_t n) {
     beam.fixed.push_back(dsp::beam_normalize(sum, static_cast<int>(s.norm_shift)));
     beam.wsum.push_back(wsum);
     if (tracing) beam.exact.push_back(exact * scale);
+    // A clamp of beam b at the strobe in cycle t_s counts in t_s + b + 6.
     if (clamped) {
       beam.clamp = true;
-      set_err(kErrClamp);
+      set_err_later(static_cast<int>(b) + 6, kErrClamp);
     }
     beam.delay.advance();
   }
@@ -1144,8 +1177,9 @@ void Model::abort_shot() {
 void Model::abort() {
   // A CMD.ABORT already passed through axi_write ends the shot; the same event is not taken twice.
   if (abort_by_command_) return;
+  // With the last strobe in cycle t, the watchdog fires in w = t + WDOG + 1 and counts in w + 1.
   if (strobes_timed_) {
-    use_cycle(last_strobe_cycle_);
+    use_cycle(last_strobe_cycle_ + int64_t{wdog_} + 2);
   } else {
     use_untimed();
   }

@@ -70,12 +70,14 @@ class Model {
   // cycle in which the later of its AW and W handshakes completes, and a read the cycle of its
   // AR handshake. Strobes come in cycle order. commit_at and swap_at give the cycle c in which a
   // commit or swap applied, and commit_at must come before any strobe of cycle c + 1 or later.
+  // trigger_at gives the cycle t of an accepted trigger, so that a skipped entry counts in t + 4.
   // Status words keep a history of kHistoryCycles, so an access may be given that much late.
   int axi_write_at(int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb);
   int axi_read_at(int64_t cycle, uint32_t addr, uint32_t* data);
   void strobe_at(int64_t cycle, const int* adc, const int* ovr);
   void commit_at(int64_t cycle);
   void swap_at(int64_t cycle);
+  int trigger_at(int64_t cycle);  // 1 when the entry is skipped, 0 when it will fire
   static constexpr int64_t kHistoryCycles = 4096;
 
   // EXPECTED STREAMS
@@ -185,6 +187,7 @@ class Model {
   void set_err(int bit);
   void bump(int word);
   void raise_irq(uint32_t bits);
+  void set_err_later(int cycles, int bit);
 
   // TIMING
   void use_cycle(int64_t cycle);
@@ -192,6 +195,7 @@ class Model {
   Stamp stamp_at(int64_t key);
   Stamp event_stamp();
   Stamp next_event_stamp();  // status event of the cycle after the current one
+  Stamp later_stamp(int cycles);
   Channel channel_of(const Settings& s) const;
   void apply_commit(const Stamp& at);
   void apply_swap(const Stamp& at);

@@ -126,6 +126,11 @@ void npa_model_swap_at(void* m, long long cycle) {
   guarded("npa_model_swap_at", [&] { model->swap_at(cycle); });
 }
 
+int npa_model_trigger_at(void* m, long long cycle) {
+  npa::Model* model = model_of(m, "npa_model_trigger_at");
+  return guarded("npa_model_trigger_at", [&] { return model->trigger_at(cycle); });
+}
+
 int npa_model_rec_avail(void* m, int beam) { return model_of(m, "npa_model_rec_avail")->rec_avail(beam); }
 
 int npa_model_rec_pop(void* m, int beam, long long* tdata, int* tuser, int* tlast) {

@@ -62,6 +62,10 @@ package npa_model_dpi_pkg;
     input chandle m,
     input longint cycle
   );
+  import "DPI-C" function int npa_model_trigger_at(
+    input chandle m,
+    input longint cycle
+  );
 
   // EXPECTED STREAMS
   import "DPI-C" function int npa_model_rec_avail(

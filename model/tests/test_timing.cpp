@@ -300,7 +300,7 @@ void test_w1c_race() {
 }
 
 // RC READ RACING AN INCREMENT
-// The model counts a shot in the cycle of its fire strobe.
+// The fire strobe in cycle t_F counts a shot in t_F + 1.
 void test_rc_race() {
   Bench bench;
   bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
@@ -312,27 +312,82 @@ void test_rc_race() {
   const int64_t fire1 = bench.strobe_cycle(bench.model.wall());
   bench.strobe();
   CHECK_EQ(bench.model.fire(), 0);
-  CHECK_EQ(bench.read_at(fire1 - 1, NPA_CNT_SHOTS), 0u);
-  CHECK_EQ(bench.read_at(fire1, NPA_CNT_SHOTS), 1u);
+  CHECK_EQ(bench.read_at(fire1, NPA_CNT_SHOTS), 0u);
+  CHECK_EQ(bench.read_at(fire1 + 1, NPA_CNT_SHOTS), 1u);
   while (bench.model.shot_active()) bench.strobe();
 
   // a clear served in the cycle before the increment leaves a count of 1
   const int64_t fire2 = bench.strobe_cycle(bench.model.wall());
-  bench.write_at(fire2 - 1, NPA_CNT_SHOTS, 0, 0x0);
+  bench.write_at(fire2, NPA_CNT_SHOTS, 0, 0x0);
   bench.strobe();
   CHECK_EQ(bench.model.fire(), 0);
-  CHECK_EQ(bench.read_at(fire2 - 1, NPA_CNT_SHOTS), 1u);
   CHECK_EQ(bench.read_at(fire2, NPA_CNT_SHOTS), 1u);
   CHECK_EQ(bench.read_at(fire2 + 1, NPA_CNT_SHOTS), 1u);
+  CHECK_EQ(bench.read_at(fire2 + 2, NPA_CNT_SHOTS), 1u);
   while (bench.model.shot_active()) bench.strobe();
 
   // a clear served in the cycle of the increment takes it
   const int64_t fire3 = bench.strobe_cycle(bench.model.wall());
   bench.strobe();
   CHECK_EQ(bench.model.fire(), 0);
-  bench.write_at(fire3, NPA_CNT_SHOTS, 0);
-  CHECK_EQ(bench.read_at(fire3, NPA_CNT_SHOTS), 2u);
-  CHECK_EQ(bench.read_at(fire3 + 1, NPA_CNT_SHOTS), 0u);
+  bench.write_at(fire3 + 1, NPA_CNT_SHOTS, 0);
+  CHECK_EQ(bench.read_at(fire3 + 1, NPA_CNT_SHOTS), 2u);
+  CHECK_EQ(bench.read_at(fire3 + 2, NPA_CNT_SHOTS), 0u);
+}
+
+// EVENT CYCLES OF THE STATUS TABLE
+void test_event_cycles() {
+  Bench bench;
+
+  // early strobe in cycle t counts in t + 1
+  bench.strobes(2);
+  const int64_t early = bench.next_cycle - kCps + 1;
+  bench.model.strobe_at(early, bench.adc.data(), bench.ovr.data());
+  bench.next_cycle = early + kCps;
+  CHECK_EQ(bench.read_at(early, NPA_ERR) & NPA_ERR_STROBE, 0u);
+  CHECK_EQ(bench.read_at(early + 1, NPA_ERR) & NPA_ERR_STROBE, NPA_ERR_STROBE);
+  CHECK_EQ(bench.read_at(early + 1, NPA_IRQ_STATUS) & NPA_IRQ_ERROR, NPA_IRQ_ERROR);
+
+  // a refused arm acts in h + 2 and counts in h + 3
+  bench.strobes(2);
+  const int64_t arm = bench.next_cycle;
+  bench.write_at(arm, NPA_CMD, NPA_CMD_ARM);
+  CHECK_EQ(bench.read_at(arm + 2, NPA_ERR) & NPA_ERR_ARM_REFUSED, 0u);
+  CHECK_EQ(bench.read_at(arm + 3, NPA_ERR) & NPA_ERR_ARM_REFUSED, NPA_ERR_ARM_REFUSED);
+
+  // an abort counts ABORT_END in h + 3
+  bench.strobes(2);
+  const int64_t abort = bench.next_cycle;
+  bench.write_at(abort, NPA_CMD, NPA_CMD_ABORT);
+  CHECK_EQ(bench.read_at(abort + 2, NPA_IRQ_STATUS) & NPA_IRQ_ABORT_END, 0u);
+  CHECK_EQ(bench.read_at(abort + 3, NPA_IRQ_STATUS) & NPA_IRQ_ABORT_END, NPA_IRQ_ABORT_END);
+
+  // a skipped entry counts in t + 4, and the next trigger fires
+  bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(16, 16));
+  bench.write(NPA_SEQ(0, 1), NPA_SEQ_ENTRY(0, 0));
+  bench.write(NPA_LAW_TXAP(0, 3), NPA_TXAP(4090, 1, 512));
+  bench.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 2));
+  bench.write(NPA_CMD, NPA_CMD_SWAP);
+  bench.write(NPA_CMD, NPA_CMD_ARM);
+  bench.strobes(2);
+  const int64_t trigger = bench.next_cycle - 1;
+  CHECK_EQ(bench.model.trigger_at(trigger), 1);
+  CHECK_EQ(bench.read_at(trigger + 3, NPA_CNT_SKIPPED), 0u);
+  CHECK_EQ(bench.read_at(trigger + 4, NPA_CNT_SKIPPED), 1u);
+  CHECK_EQ(bench.read_at(trigger + 3, NPA_ERR) & NPA_ERR_SKIP_BANK, 0u);
+  CHECK_EQ(bench.read_at(trigger + 4, NPA_ERR) & NPA_ERR_SKIP_BANK, NPA_ERR_SKIP_BANK);
+  CHECK_EQ(bench.model.position(), 1);
+  CHECK_EQ(bench.model.trigger_at(bench.next_cycle + 1), 0);
+
+  // the shot of entry 1 cuts a pulse, counted in t_F + 2
+  bench.strobes(18);
+  const int64_t fire = bench.next_cycle;
+  bench.strobe();
+  CHECK_EQ(bench.model.fire(), 1);
+  CHECK_EQ(bench.read_at(fire + 1, NPA_ERR) & NPA_ERR_TX_CUT, 0u);
+  CHECK_EQ(bench.read_at(fire + 2, NPA_ERR) & NPA_ERR_TX_CUT, NPA_ERR_TX_CUT);
+  CHECK_EQ(bench.read_at(fire + 1, NPA_CNT_SHOTS), 1u);
+  CHECK_EQ(bench.read_at(fire, NPA_CNT_SHOTS), 0u);
 }
 
 // TIMED AND UNTIMED CALLS AGREE
@@ -450,6 +505,7 @@ int main() {
   test_report_order();
   test_w1c_race();
   test_rc_race();
+  test_event_cycles();
   test_timed_matches_untimed();
   test_refusals();
   return check::finish("test_timing");
