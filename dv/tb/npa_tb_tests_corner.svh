@@ -47,6 +47,19 @@ function int corner_tx_law(int receive_laws);
   return (receive_laws <= 20 && 20 < bank_laws) ? 20 : bank_laws - 1;
 endfunction
 
+// Distance between the first receive laws of successive entries. Entries take
+// NBEAM laws each where the bank holds them beside a transmit law. In a smaller
+// bank (16 laws at NLAW 32) the entries overlap, and later entries reuse laws
+// of earlier ones as other beams.
+function int corner_entry_stride(int entries);
+  int stride;
+  if (entries < 2 || entries * nbeam < bank_laws) return nbeam;
+  stride = (bank_laws - 1 - nbeam) / (entries - 1);
+  if (stride < 1)
+    $fatal(1, "[tb] %0d entries of %0d beams do not fit a bank of %0d", entries, nbeam, bank_laws);
+  return (stride < nbeam) ? stride : nbeam;
+endfunction
+
 task corner_write_header(int law, int first_word, int last_word);
   for (int w = first_word; w <= last_word; w++)
     wr(law_addr(law, 32'h2200 + 4 * w), laws[law].header_word(w), 4'hF, 0);
@@ -269,6 +282,8 @@ task t_knots();
   int law;
   int tx;
   int shift;
+  int stride;
+  int receive_laws;
   longint delay64;
   longint slope;
   longint inc;
@@ -281,15 +296,17 @@ task t_knots();
   max_delay = 40;
   prf = t_prf_min(start, len) + 20;
   positions = '{0, 10, 11, 40, 64, 65, 100, 126};
-  tx = corner_tx_law(entries * nbeam);
-  make_laws(0, 0, entries * nbeam, tx, max_delay, 8, adc_max / 5, len, norm_default);
-  for (int e = 0; e < entries; e++) program_entry(0, e, tx, e * nbeam);
+  stride = corner_entry_stride(entries);
+  receive_laws = (entries - 1) * stride + nbeam;
+  tx = corner_tx_law(receive_laws);
+  make_laws(0, 0, receive_laws, tx, max_delay, 8, adc_max / 5, len, norm_default);
+  for (int e = 0; e < entries; e++) program_entry(0, e, tx, e * stride);
 
-  // Beams 0 and 1 of each entry get the fitted segments, the rest stay integer.
+  // Beams 0 and 1 of each entry get fitted segments. The other laws stay integer.
   axi_jitter = 0;
   for (int e = 0; e < entries; e++) begin
     for (int b = 0; b < nbeam && b < 2; b++) begin
-      law   = e * nbeam + b;
+      law   = e * stride + b;
       shift = b;
       if (nbeam == 1) shift = e;
       for (int k = 1; k < KnotN; k++) laws[law].knot_pos[k] = positions[k] + shift;

@@ -462,6 +462,13 @@
       wr(RegWdog, 4096, 4'hF, 0);
     endtask
 
+    // Receive delays reach 300 samples where the buffer allows. A delay past
+    // DLY_MAX is clamped, and the channel then reads its echo early and outside
+    // gate A.
+    function int reg_max_delay();
+      return (dly_max < 300) ? dly_max : 300;
+    endfunction
+
     task t_reg_timing();
       int start;
       int len;
@@ -481,7 +488,7 @@
       adc_noise = adc_max / 32;
       write_settings(start, len, 1, 0, 2, norm_default, 8);
       commit_settings();
-      setup_bank_sweep(0, 0, 1, start, len, norm_default, 300, adc_max / 6);
+      setup_bank_sweep(0, 0, 1, start, len, norm_default, reg_max_delay(), adc_max / 6);
       set_sweep(0, 1'b1, 1'b0, 1);
 
       reg_commit_phases(start, len, prf);
@@ -489,6 +496,7 @@
       reg_write_then_read();
       reg_enable_timing(timing_shots);
       check_end(0, commit_shots + timing_shots);
+      rd_expect(RegErr, 0, 1 << ErrClamp, "ERR.CLAMP with every delay in range");
     endtask
 
     // W1C and RC clears and a counter read racing the events they act on.
@@ -506,8 +514,9 @@
       reg_w1c_race();
       write_settings(start, len, 1, 0, 2, norm_default, 8);
       commit_settings();
-      setup_bank_sweep(0, 0, 1, start, len, norm_default, 300, adc_max / 6);
+      setup_bank_sweep(0, 0, 1, start, len, norm_default, reg_max_delay(), adc_max / 6);
       set_sweep(0, 1'b1, 1'b0, 1);
       reg_counter_race(start, t_prf_min(start, len), overruns);
       check_end(overruns, 1);
+      rd_expect(RegErr, 0, 1 << ErrClamp, "ERR.CLAMP with every delay in range");
     endtask

@@ -1541,6 +1541,8 @@
       int entries;
       int law;
       int rx_first;
+      int stride;
+      int receive_laws;
       int tx;
       int saved_noise;
       int saved_echo[int];
@@ -1561,26 +1563,28 @@
       // Receive laws from 40 and transmit law 10 where the bank holds them. A
       // small bank starts the receive laws at 0, and the transmit law moves
       // past them where they would reach it.
-      if (entries * nbeam >= bank_laws) begin
-        $fatal(1, "[tb] %0d receive laws and a transmit law do not fit a bank of %0d",
-               entries * nbeam, bank_laws);
-      end
-      rx_first = (40 + entries * nbeam <= bank_laws) ? 40 : 0;
-      tx = (rx_first > 10 || rx_first + entries * nbeam <= 10) ? 10 : rx_first + entries * nbeam;
+      stride = corner_entry_stride(entries);
+      receive_laws = (entries - 1) * stride + nbeam;
+      rx_first = (40 + receive_laws <= bank_laws) ? 40 : 0;
+      tx = (rx_first > 10 || rx_first + receive_laws <= 10) ? 10 : rx_first + receive_laws;
 
       // DELAY CLAMP
+      // Channel 5 of the first entry's beam 0 is clamped at the top, channel 9
+      // of the second entry's beam 0 at zero, and channel 7 of the third
+      // entry's beam 0 lies just inside the top. Where entries overlap, a law
+      // brings its clamp to every beam that uses it.
       start = dly_max + 20;
       prf = t_prf_min(start, len) + 20;
-      make_laws(0, rx_first, entries * nbeam, tx, 20, 8, adc_max / 5, len, norm_default);
-      for (int e = 0; e < entries; e++) program_entry(0, e, tx, rx_first + e * nbeam);
+      make_laws(0, rx_first, receive_laws, tx, 20, 8, adc_max / 5, len, norm_default);
+      for (int e = 0; e < entries; e++) program_entry(0, e, tx, rx_first + e * stride);
       axi_jitter = 0;
       law = rx_first;
       laws[law].delay[5] = dly_max;
       write_knot(law, 0, 5, knot_fields(64 * dly_max + 62, 0, 0));
-      law = rx_first + nbeam;
+      law = rx_first + stride;
       laws[law].delay[9] = 2;
       write_knot(law, 0, 9, knot_fields(2 * 64, -(1 << 17), 0));
-      law = rx_first + 2 * nbeam;
+      law = rx_first + 2 * stride;
       laws[law].delay[7] = dly_max;
       write_knot(law, 0, 7, knot_fields(64 * dly_max + 60, 0, 0));
       axi_jitter = 30;
@@ -1599,9 +1603,12 @@
           int key;
           bit clamp_expected;
           key = b * (1 << 20) + e;
-          clamp_expected = (b == 0) && (e < 2);
+          clamp_expected = (e * stride + b == 0) || (e * stride + b == stride);
           if (!closing_beat.exists(key)) begin
             npa_log::error($sformatf("clamp sweep: no closing beat for shot %0d beam %0d", e, b));
+          end else if (closing_law[key] != rx_first + e * stride + b) begin
+            npa_log::error($sformatf("clamp sweep shot %0d beam %0d: law %0d, expected %0d", e, b,
+                                     closing_law[key], rx_first + e * stride + b));
           end else if (closing_beat[key][35] != clamp_expected) begin
             npa_log::error($sformatf(
                            "clamp sweep shot %0d beam %0d (law %0d): CLAMP %0d, expected %0d",

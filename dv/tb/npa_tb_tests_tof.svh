@@ -399,7 +399,7 @@
       echo_dither = 0.5;
       start = 100;
       len = 288;
-      cases = (2 * nbeam > 4) ? 2 * nbeam : 4;
+      cases = echo_cases((2 * nbeam > 4) ? 2 * nbeam : 4);
       entries = cases;
       laws_used = cases + nbeam - 1;
       set_norm = norm_default;
