@@ -134,34 +134,45 @@ module npa_post_norm
     end
   end
 
-  // STAGE D: PRODUCT
-  logic signed [ProductW-1:0] product_d_q;
-  logic        [  ShiftW-1:0] shift_d_q;
+  // STAGE D: PARTIAL PRODUCTS
+  // The 22 x 17 product is split at bit 9 of the reciprocal and summed in the next stage,
+  // because the whole multiply does not fit one cycle with the layout's wires.
+  localparam int unsigned RecipLowW = 9;
+  localparam int unsigned RecipHighW = RecipW - RecipLowW;
+
+  logic signed [BeamSampleW+RecipLowW:0] low_d_q;
+  logic signed [BeamSampleW+RecipHighW:0] high_d_q;
+  logic [ShiftW-1:0] shift_d_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      product_d_q <= ProductW'(sample_q[2]) * ProductW'($signed({1'b0, recip_c_q}));
-      shift_d_q   <= shift_c_q;
+      low_d_q   <= sample_q[2] * $signed({1'b0, recip_c_q[RecipLowW-1:0]});
+      high_d_q  <= sample_q[2] * $signed({1'b0, recip_c_q[RecipW-1:RecipLowW]});
+      shift_d_q <= shift_c_q;
     end
   end
 
-  // STAGE E: SHIFT
-  // The product is shifted right by s - 1 and keeps one bit below the result, so the
-  // left shift of s = -1 and the rounding of s > 0 share one path.
-  logic signed [ScaledW-1:0] scaled_e_q;
+  // STAGE E: PRODUCT
+  logic signed [ProductW-1:0] product_e_q;
+  logic        [  ShiftW-1:0] shift_e_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
-      scaled_e_q <= (ScaledW'(product_d_q) <<< 2) >>> shift_d_q;
+      product_e_q <= (ProductW'(high_d_q) <<< RecipLowW) + ProductW'(low_d_q);
+      shift_e_q   <= shift_d_q;
     end
   end
 
-  // STAGE F: ROUND, SATURATE AND SELECT
+  // STAGE F: SHIFT, ROUND, SATURATE AND SELECT
+  // The product is shifted right by s - 1 and keeps one bit below the result, so the
+  // left shift of s = -1 and the rounding of s > 0 share one path.
+  logic signed [    ScaledW-1:0] scaled;
   logic signed [    ScaledW-1:0] rounded;
   logic signed [BeamSampleW-1:0] gained;
   logic signed [BeamSampleW-1:0] out_sample_q;
 
-  assign rounded = (scaled_e_q + ScaledW'(1)) >>> 1;
+  assign scaled  = (ScaledW'(product_e_q) <<< 2) >>> shift_e_q;
+  assign rounded = (scaled + ScaledW'(1)) >>> 1;
 
   always_comb begin
     if (rounded > SatMax) begin
@@ -263,7 +274,7 @@ module npa_post_norm
 `endif
 
   `NPA_COVER(norm_zero_c, valid_q[Latency-2] && tag_q[Latency-2].norm && zero_q[Latency-2])
-  `NPA_COVER(norm_left_shift_c, valid_q[3] && tag_q[3].norm && shift_d_q == '0)
+  `NPA_COVER(norm_left_shift_c, valid_q[4] && tag_q[4].norm && shift_e_q == '0)
   `NPA_COVER(norm_saturate_c,
              valid_q[Latency-2] && tag_q[Latency-2].norm && (rounded > SatMax || rounded < SatMin))
 
