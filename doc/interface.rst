@@ -418,7 +418,10 @@ The peak amplitude is amp16(E[p]).
 Time of flight. The peak position comes from a three-point fit on U through
 c - k, c and c + k, around a centre c chosen from p. The span k is 2^``FIT_SPAN``
 (1, 2, 4 or 8, 4 after reset). At ``CPS`` 2 and 3 an echo spans twice as many
-samples, and firmware sets a span of 8. A local maximum of U is a sample i with
+samples, and firmware sets a span of 8. The fit is biased where the span is
+wide against the echo: on a Gaussian envelope of sigma 4 samples it lands up to
+0.11 sample off at k = 4 and under 0.06 at k = 2, so firmware keeps k at or
+below half the envelope sigma where 1/8 sample matters. A local maximum of U is a sample i with
 1 <= i <= L-2 and U[i-1] <= U[i] > U[i+1].
 
 * If p >= 1 and U[p] < U[p-1] (U is already falling), c is the latest local
@@ -584,10 +587,11 @@ the commit has applied, at most T_DRAIN cycles after it arrived.
 Abort and watchdog. ``CMD.ABORT``, or a shot in progress that has seen no
 strobe in ``WDOG`` + 1 cycles in a row, ends the shot. Records of the shot that
 have started get closing beats with ABORT set (and ``tuser`` TRUNC), and gate
-results with ABORT set. An abort that takes effect after the strobe of the
-shot's last formed sample ends nothing: its records complete normally, and the
-block still disarms and raises ``IRQ.ABORT_END``. The closing beat of an aborted record counts the samples of the
-data beats delivered before the abort and has OVR and CLAMP clear, and its gate
+results with ABORT set. An abort acted on in cycle x (h + 2 for ``CMD.ABORT``)
+ends the shot only if x <= t_last. An abort acted on later ends nothing: its
+records complete normally, and the block still disarms and raises
+``IRQ.ABORT_END``. The closing beat of an aborted record counts the samples of the
+data beats written before the abort is acted on and has OVR and CLAMP clear, and its gate
 result has zero gate fields and OVR and CLAMP clear. A shot aborted in setup
 produces nothing. The abort travels down the
 pipeline behind earlier shots, which complete normally. The block disarms and

@@ -367,6 +367,12 @@
       for (int e = 0; e < entries; e++) program_entry(0, e, bank_laws - 1, e * stride);
     endtask
 
+    // Cases of a stride-1 sweep, one per entry, cut to what the bank holds
+    // beside the transmit law at its top.
+    function int echo_cases(int wanted);
+      return (wanted + nbeam < bank_laws) ? wanted : bank_laws - nbeam;
+    endfunction
+
     task echo_settings(int start, int len, int decim, int envelope);
       write_settings(start, len, decim, envelope, 0, norm_default, 8);
     endtask
@@ -824,6 +830,8 @@
     task t_decim_len();
       int start;
       int entries;
+      int stride;
+      int laws_used;
       int decims[3];
       int lengths[2];
       int count;
@@ -842,14 +850,16 @@
       decims = '{1, 7, 16};
       lengths = '{64, 16384};
       set_norm = norm_default;
-      echo_laws(entries * nbeam, 30);
-      for (int law = 0; law < entries * nbeam; law++) begin
+      stride = corner_entry_stride(entries);
+      laws_used = (entries - 1) * stride + nbeam;
+      echo_laws(laws_used, 30);
+      for (int law = 0; law < laws_used; law++) begin
         set_gate(law, 0, 0, 65535, 1500, 1'b1);
         set_gate(law, 1, 1, 40, 1000, 1'b1, 1'b1);
         set_gate(law, 2, 16000, 1000, 1000, 1'b1);
         set_gate(law, 3, 40, 65535, 1000, 1'b1);
       end
-      echo_program(entries * nbeam, entries, nbeam);
+      echo_program(laws_used, entries, stride);
       wr(RegIrqEnable, IrqAll, 4'hF, 0);
       sweep = 0;
       shots = 0;
@@ -860,7 +870,7 @@
 
         // ECHOES ACROSS THE RECORD, ONE AT EACH END
         echoes.delete();
-        for (int law = 0; law < entries * nbeam; law++) begin
+        for (int law = 0; law < laws_used; law++) begin
           add_burst(law, 1.5, 5000.0, 2.0, 12.0);
           add_burst(law, real'(len) - 2.5, 6000.0, 2.0, 12.0);
           for (int k = 0; k < (size == 0 ? 1 : 6); k++) begin
@@ -959,7 +969,7 @@
       echo_dither = 0.5;
       start = 100;
       len = 256;
-      cases = 2 * nbeam > 4 ? 2 * nbeam : 4;
+      cases = echo_cases(2 * nbeam > 4 ? 2 * nbeam : 4);
       entries = cases;
       laws_used = cases + nbeam - 1;
       set_norm = norm_default;
@@ -1323,6 +1333,9 @@
       end
       echo_program(laws_used, entries, 1);
       echo_settings(start, len, 1, 1);
+      // A fit span of 2 on the sigma-4 envelope, because the reset span of 4 is biased by
+      // up to 0.11 sample there before any noise.
+      wr(RegFitSpan, 1, 4'hF, 0);
       commit_settings();
       wr(RegIrqEnable, IrqAll, 4'hF, 0);
       rec_duty  = 80;
@@ -1335,6 +1348,8 @@
         if (!find_gate(0, e, 0, r)) continue;
         error = real'(gate_pos(r, 0)) / 16.0 - centre[e];
         if (abs_real(error) > worst) worst = abs_real(error);
+        npa_log::info($sformatf("weak echo %0d: centre %0.3f, fit error %0.3f samples", e,
+                                centre[e], error));
         expect_that(gate_fit(r, 0) && abs_real(error) <= 0.125, $sformatf(
                     "A fit %0.3f samples from the echo centre %0.3f", error, centre[e]), r);
         expect_that(gate_crossed(r, 0) && gate_crossed(r, 1), "A and B cross", r);
@@ -1371,6 +1386,8 @@
       int start;
       int len;
       int entries;
+      int stride;
+      int laws_used;
       int count;
       int high;
       int diff;
@@ -1384,8 +1401,10 @@
       len = 160;
       entries = 2;
       set_norm = norm_default;
-      echo_laws(entries * nbeam, 30);
-      for (int law = 0; law < entries * nbeam; law++) begin
+      stride = corner_entry_stride(entries);
+      laws_used = (entries - 1) * stride + nbeam;
+      echo_laws(laws_used, 30);
+      for (int law = 0; law < laws_used; law++) begin
         add_burst(law, 40.0 + random_fraction(), 20000.0, 4.0, 8.0);
         add_burst(law, 100.0 + random_fraction(), 6000.0, 6.0, 5.0);
         set_gate(law, 0, 20, 40, 4000, 1'b1);
@@ -1393,7 +1412,7 @@
         set_gate(law, 2, 0, 10, 1000, 1'b1, 1'b1);
         set_gate(law, 3, 0, 65535, 50000, 1'b1);
       end
-      echo_program(entries * nbeam, entries, nbeam);
+      echo_program(laws_used, entries, stride);
       wr(RegIrqEnable, IrqAll, 4'hF, 0);
       rec_duty  = 90;
       gate_duty = 90;
