@@ -6,7 +6,9 @@ FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_PROOFS := npa_fifo-flop2 npa_fifo-flop3 npa_fifo-ram4 npa_fifo-ram5 \
                  npa_top-axil npa_top-stream npa_top-stream_reach npa_top-shot npa_top-shot_reach \
                  npa_post-beam1_frame npa_post-beam1_account npa_post-beam2_frame \
-                 npa_post-beam2_account npa_post-beam1_reach npa_post-beam1_trunc npa_post-beam1_lost
+                 npa_post-beam2_account npa_post-beam1_reach npa_post-beam1_trunc npa_post-beam1_lost \
+                 npa_gate-beam1 npa_gate-beam2 npa_gate-beam1_reach npa_gate-beam2_reach \
+                 npa_gate-beam1_abort
 FORMAL_LIMIT  ?= 1200
 FORMAL_INPUTS := $(wildcard formal/*.sv formal/*.sby) $(shell cat $(RTL_F) | grep -v '^+') \
                  $(MACRO_MODELS)

@@ -41,4 +41,14 @@ bind npa_post npa_rec_check #(
     .mark_beam_i(desc_i.entry[2:0])
 );
 
-bind npa_gate npa_gate_queue_check #(.NBEAM(NBEAM)) u_queue_check (.*);
+// The queue checker also reads the queue's own handshake and the result buffers, where a
+// record's result takes the descriptor at the head of the queue.
+bind npa_gate npa_gate_queue_check #(
+    .NBEAM(NBEAM)
+) u_queue_check (
+    .*,
+    .queue_ready_i(desc_ready),
+    .queue_pop_i  (desc_pop),
+    .res_i        (res),
+    .mark_i       (1'b1)
+);
