@@ -51,3 +51,10 @@ SYNTH = mkdir -p $(call SYNTH_REPORT_DIR,$(3)) \
   $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
   -threads $(NPROC) $(4) \
   && python3 syn/report.py $(call SYNTH_REPORT_DIR,$(3))
+
+# Share of the period that synthesis of the whole block aims at.
+SYNTH_FULL_OPTIONS = -aim 0.97
+
+# $(call SYNTH_VERDICT,report folder)
+# Fails unless the whole-netlist layout estimate of synthesis meets the clock.
+SYNTH_VERDICT = python3 tools/synth_verdict.py $(1)/run.json

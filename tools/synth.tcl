@@ -8,6 +8,7 @@ set threads 1
 set libs {}
 set dont_use {}
 set parameters {}
+set aim ""
 
 set words $argv
 while {[llength $words] > 0} {
@@ -30,6 +31,7 @@ while {[llength $words] > 0} {
     -lib      { lappend libs $value }
     -dont_use { lappend dont_use $value }
     -G        { lappend parameters $value }
+    -aim      { set aim $value }
     default   { error "synth.tcl: unknown option $option" }
   }
 }
@@ -83,6 +85,11 @@ read_rtl {*}$read_options $sources
 # Registers keep their polarity so that the equivalence check can pair them.
 set_design_rules -same_polarity
 read_sdc $sdc_file
+# Area recovery lands the estimate within a few ps of the period, on either side, so the
+# full block aims inside it to keep a margin for layout.
+if {$aim ne ""} {
+  set_layout_estimate -figures [list aim $aim]
+}
 synthesize
 
 # REPORTS
