@@ -71,9 +71,10 @@ test: $(TEST_TARGETS)
 	@echo "all tests of $(CONFIG) passed"
 
 synth: | $(BUILD_DIR)
-	$(call SYNTH,$(TOP),$(RTL_F),$(BUILD_DIR)/$(TOP)_synth.v,$(TOP_PARAMS)) \
+	$(call SYNTH,$(TOP),$(RTL_F),$(BUILD_DIR)/$(TOP)_synth.v,$(TOP_PARAMS) $(SYNTH_FULL_OPTIONS)) \
 	  > $(BUILD_DIR)/synth.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth.log; exit 1; }
 	@cat $(BUILD_DIR)/synth/summary.txt
+	@$(call SYNTH_VERDICT,$(BUILD_DIR)/synth)
 
 clean:
 	rm -rf build

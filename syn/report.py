@@ -87,17 +87,24 @@ def read_estimate(folder):
     path, lines = read_lines(folder, "estimate.rpt")
     paths = []
     module = None
+    unused = None
     for line in lines:
         match = re.match(r"Module (\S+):", line)
         if match:
             module = match[1]
+            # Slacks count against the aimed share of the period, so the unused rest is
+            # added back to give the slack against the clock.
+            match = re.search(r"the aim leaves (\S+) unused", line)
+            if not match:
+                raise ReportError(f"{path}: cannot read '{line}'")
+            unused = to_number(path, match[1])
             continue
         if not line.startswith("Path from "):
             continue
         match = re.fullmatch(r"Path from (\S+) to (\S+): .*slack (\S+)", line)
         if not match or module is None:
             raise ReportError(f"{path}: cannot read '{line}'")
-        paths.append((to_number(path, match[3]), module, match[1], match[2]))
+        paths.append((to_number(path, match[3]) + unused, module, match[1], match[2]))
     if not paths:
         raise ReportError(f"{path}: no paths")
     return sorted(paths)

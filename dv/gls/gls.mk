@@ -14,7 +14,7 @@ GLS_TIME_LIMIT ?= 3600
 
 $(GLS_NETLIST): $(RTL_F) $(filter %.sv,$(shell cat $(RTL_F))) $(SYNTH_SDC)
 	mkdir -p $(GLS_BUILD)
-	$(call SYNTH,$(TOP),$(RTL_F),$@,$(GLS_PARAMS)) > $(GLS_BUILD)/synth.log 2>&1 \
+	$(call SYNTH,$(TOP),$(RTL_F),$@,$(GLS_PARAMS) $(SYNTH_FULL_OPTIONS)) > $(GLS_BUILD)/synth.log 2>&1 \
 	  || { tail -n 40 $(GLS_BUILD)/synth.log; rm -f $@; exit 1; }
 
 $(GLS_BUILD)/gls.f: $(GLS_NETLIST) dv/gls/gls.mk
