@@ -11,8 +11,9 @@ reports are described in ``tools/README.rst``.
 ``make synth`` writes the netlist to ``build/<config>/npa_top_synth.v`` and the
 reports to ``build/<config>/synth/``, where ``syn/report.py`` collects the
 figures into ``summary.txt``. The target fails when a report is missing, a
-figure can't be read, two reports disagree on a count, or a constraint line
-can't be applied.
+figure can't be read, two reports disagree on a count, a constraint line
+can't be applied, or synthesis reports the clock missed by its estimate of the
+layout. The whole block is built for 97% of the period (see Timing).
 
 Constraints
 -----------
@@ -45,16 +46,16 @@ measured by ``make synth``, the second by ``make synth DLY_DEPTH=512``.
 ====================================  ===============  ===============
 Figure                                DLY_DEPTH 1024   DLY_DEPTH 512
 ====================================  ===============  ===============
-Cells                                 782,342          778,596
-Flops                                 153,332          153,194
-Cell area (um2)                       572,778          542,942
+Cells                                 783,062          776,195
+Flops                                 153,357          153,219
+Cell area (um2)                       572,849          542,712
 fakeregfile_64x64                     328              200
 fakeram7_256x256                      128              128
 fakeram7_128x64                       80               80
 fakeram7_256x32                       2                2
 Macros in all                         538              410
-Worst setup slack, estimate (ps)      +15.4            +4.0
-Worst setup slack, unbuffered (ps)    -595.6           -610.8
+Worst setup slack, estimate (ps)      +72.6            +85.5
+Worst setup slack, unbuffered (ps)    -351.2           -337.1
 ====================================  ===============  ===============
 
 The macros by RAM are the same in both builds but for the delay RAM.
@@ -113,19 +114,22 @@ Synthesis gives two slack figures, and we judge the clock by the first.
   with the high fan-out nets left to layout unbuffered. It ranks paths by
   module in ``endpoints.rpt`` and does not decide whether the clock is met.
 
-No path has negative slack by the estimate in either build. The latest paths
-are the DC estimate update of the channel lanes, where the shift select and the
-stage valid of ``npa_chan`` fan out to all 64 lanes ahead of the 32-bit
-accumulate, and the TCG gain of the echo processing.
+Synthesis spends spare time on area until the estimate reaches its aim, so
+with the aim at the full period the verdict landed within a few tens of ps of
+it, on either side, and moved with small RTL changes: +15.4 ps before the
+sequencer fix of the empty sweep, then a miss of 120 ps in the aperture-gain
+product, then, with that product split, a miss of 34 ps in the FIR adder
+tree. ``make synth`` therefore aims at 97% of the period (78 ps), and the
+figures above count against the full period. Both builds meet the clock by the
+estimate. The latest paths are single adder-tree levels of the FIR and the
+Hilbert FIR, which synthesis builds as slow ripple adders for area.
 
 ============================================  ===========================================  ==========
 Start                                         End                                          Slack (ps)
 ============================================  ===========================================  ==========
-``u_chan.mul_dc_shift_q[3]``                  ``u_chan.g_lane[9].u_lane.dc_q[31]``         +15.4
-``u_chan.mul_dc_shift_q[3]``                  ``u_chan.g_lane[34].u_lane.dc_q[31]``        +18.6
-``u_post.u_hilbert.tree_q[11][0]``            ``u_post.u_hilbert.tree_q[13][40]``          +33.4
-``u_chan.mul_valid_q`` (DLY_DEPTH 512)        ``u_chan.g_lane[38].u_lane.dc_q[31]``        +4.0
-``u_post.u_tcg.gain_q[24]`` (DLY_DEPTH 512)   ``u_post.u_tcg.rf_high_q[31]``               +5.4
+``u_post.u_fir.tree_q[44][0]``                ``u_post.u_fir.tree_q[54][41]``              +72.6
+``u_post.u_fir.tree_q[46][0]``                ``u_post.u_fir.tree_q[55][41]``              +75.9
+``u_post.u_hilbert.tree_q[9][0]``             ``u_post.u_hilbert.tree_q[12][41]``          +78.8
 ============================================  ===========================================  ==========
 
 The worst unbuffered endpoint of each module, default build:
@@ -133,22 +137,21 @@ The worst unbuffered endpoint of each module, default build:
 ============================  ======================================  ==========
 Module (instance)             Start                                   Slack (ps)
 ============================  ======================================  ==========
-output FIFO staging buffer    ``u_post.u_out.tag_q``                  -595.6
-npa_post_fir (``u_fir``)      ``u_regs.u_shadow.fir_b_active_q``      -310.5
-npa_post_hilbert              ``u_regs.u_shadow.hilbert_active_q``    -300.3
-npa_sum_lane                  ``coef_q``                              -130.6
-output FIFO macro data        ``u_post.u_out.tag_q``                  -125.3
-npa_post_tcg                  ``u_post.u_tcg.slope_point_q``          -104.8
-npa_chan_lane                 ``gain_q``                              -39.2
-npa_post_norm (``u_norm``)    ``u_post.u_norm.sample_q``              -34.3
+output FIFO staging buffer    ``u_post.u_out.tag_q``                  -351.2
+npa_post_fir (``u_fir``)      ``u_regs.u_shadow.fir_a_active_q``      -311.4
+npa_post_hilbert              ``u_regs.u_shadow.hilbert_active_q``    -271.9
+npa_sum_lane                  ``coef_q``                              -111.9
+npa_post_norm (``u_norm``)    ``u_post.u_norm.recip_c_q``             -89.7
+npa_gate_unit                 ``u_gate.in_ungained_q``                +24.9
+npa_post_tcg                  ``u_post.u_tcg.gain_q``                 +34.2
+npa_chan_lane                 ``gain_q``                              +37.2
 ============================  ======================================  ==========
 
 Most of the negative figures start at a coefficient, gain or reciprocal
 register that drives a multiplier's recoding logic through a net of 20 to 30
 loads, which the estimate counts as buffered. The output FIFO's tag register
-now feeds 64 macros instead of 32, and its unbuffered figure is the worst. The same list at
-``DLY_DEPTH`` 512 has the same modules within about 150 ps, because the
-unbuffered figure follows the choices that synthesis made for area.
+now feeds 64 macros instead of 32, and its unbuffered figure is the worst. The unbuffered figures follow the choices that
+synthesis made for area and move by up to 250 ps between runs.
 
 Before the RAM wrapper dropped fakeregfile_128x64, we measured the margin with
 a copy of ``syn/npa.sdc`` at a shorter period,
@@ -176,6 +179,10 @@ about 290 ps before the 56-bit accumulate add.
   ``st2_load_q`` of ``npa_dgen`` went. No latency changed.
 - The change costs 13 flops per lane (831 in all, net of ``st2_load_q``) and
   brought the estimate from -74 ps to +2.8 ps.
+- The aperture-gain product of a 22-bit sample and a 17-bit reciprocal is
+  formed as two partial products, split at bit 9 of the reciprocal, and summed
+  in the next stage. The shift, rounding and saturation share the last stage,
+  so the latency of six cycles did not change.
 
 That left the delay generator lane as the latest path of the block, from the
 select copies through the accumulate adds into the slope accumulators. The
@@ -189,14 +196,12 @@ Known issues
 ------------
 
 - The unbuffered slack is negative in the post filters, the aperture gain,
-  TCG, gain trim and interpolator (table above). Layout has to buffer those
+  the interpolator and the output FIFO (table above). Layout has to buffer those
   nets. If the routed block misses there, the next step is a local register
   copy of the active coefficients in each of those units, which does not
-  change their latency because the coefficients change only at a commit. In
-  the aperture gain the reciprocal changes every sample, so there the step is
-  to split the 22 by 18 product into two partial products, as TCG does.
-- The DC estimate update is the latest path by the estimate and sets the
-  margin. Its shift select reaches all 64 lanes through a buffer tree of about
+  change their latency because the coefficients change only at a commit.
+- The DC estimate update was the latest path before the 97% aim. Its shift
+  select reaches all 64 lanes through a buffer tree of about
   250 ps. Each lane could register its own copy of the select from
   ``dc_shift_q`` instead, which removes that tree and keeps the estimate
   written two cycles after the strobe. The update can't take a third cycle,
