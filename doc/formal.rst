@@ -3,8 +3,9 @@ Formal proofs
 
 We prove a small set of properties with SymbiYosys at small sizes: ordering
 and loss in the FIFOs, pairing and ordering on the register port, held beats on
-both streams, the timing of the first shot after an arm, and the record framing
-and descriptor queue of the echo processing. These are the
+both streams, the timing of the first shot after an arm, the record framing
+and descriptor queue of the echo processing, and the descriptor queue of the
+gates. These are the
 properties that random simulation breaks least often by chance, because they
 fail only when a full FIFO, a stall or a request meets another one in a
 particular cycle.
@@ -15,7 +16,9 @@ that the proofs read. Otherwise it holds the same properties as concurrent
 assertions with the ``NPA_ASSERT`` macros, and the testbench binds it into the
 design. A checker sees only ports: the FIFO checker those of ``npa_fifo``, the
 record checker those of ``npa_post``, the gate queue checker those of
-``npa_gate``, and the others those of ``npa_top``. The tracking state (word counts, the marked word,
+``npa_gate``, and the others those of ``npa_top``. The gate queue checker also
+reads the queue's own handshake and the result buffers, because the results
+take their descriptor there. The tracking state (word counts, the marked word,
 open transactions, the shot phase) is shared by both forms, so the proof and the
 simulation check the same thing.
 
@@ -33,7 +36,8 @@ cores the run without the ``npa_post`` proofs took 3 min 46 s. The top-level
 proofs spend about 80 s of that each on building their model. The times in the
 table are those that the run prints, the solver time of each task. On 8 cores
 shared with other jobs (load 35 to 50) the whole run took 12 to 15 minutes, and
-a task can then reach the 900 s limit.
+a task can then reach the 900 s limit. With the ``npa_gate`` proofs added, the
+whole run took 11 min 14 s with ``-j8`` at a load of 15 to 40.
 
 ========================== ====================================== ================== =====
 Proof                      Unit and size                          Kind               Time
@@ -54,6 +58,11 @@ Proof                      Unit and size                          Kind          
 ``npa_post-beam1_reach``   ``npa_post``, a whole closing beat     reached            4 s
 ``npa_post-beam1_trunc``   ``npa_post``, a truncated closing beat reached            6 s
 ``npa_post-beam1_lost``    ``npa_post``, a lost record reported   reached            5 s
+``npa_gate-beam1``         ``npa_gate``, ``NBEAM`` 1, queue       full proof (PDR)   11 s
+``npa_gate-beam2``         ``npa_gate``, ``NBEAM`` 2, queue       full proof (PDR)   28 s
+``npa_gate-beam1_reach``   ``npa_gate``, a popped descriptor      reached            1 s
+``npa_gate-beam2_reach``   ``npa_gate``, the same at ``NBEAM`` 2  reached            1 s
+``npa_gate-beam1_abort``   ``npa_gate``, a record closed by abort reached            1 s
 ========================== ====================================== ================== =====
 
 The ``reach`` tasks, and ``trunc`` and ``lost``, assert that their event never
@@ -62,7 +71,10 @@ delivered record beat (at step 6), a fire pulse (at step 100), and a closing
 beat of the marked record that is whole (at step 24) or truncated (at step 29),
 or the marked record counted as lost in a later closing beat (at step 22). So
 the stream, shot and framing properties are not met only because nothing
-happened.
+happened. The ``npa_gate`` reach tasks run to depth 24 and find the results of
+the marked shot compared after its last end item popped its descriptor (at
+step 8, and at step 9 with ``NBEAM`` = 2), and a result closed by an abort
+marker (at step 5).
 
 Top-level model
 ~~~~~~~~~~~~~~~
@@ -125,6 +137,43 @@ The source follows the slot issue of the sequencer:
   before the first slot of its shot, and a sweep-end marker between shots;
 - the ``tready`` input is free, and reset is asserted in the first cycle and
   again at any time.
+
+Gate unit model
+~~~~~~~~~~~~~~~
+
+The ``npa_gate`` proofs run the whole unit at ``CLK_PER_SAMPLE`` = 2 with
+``NBEAM`` = 1 and 2, fed by a free source of descriptors and envelope items in
+``formal/npa_gate_formal.sv``. Nothing in the unit is replaced by a stand-in.
+The solver keeps only the logic that the properties read: the input register,
+the descriptor queue, the record control of every gate engine (open, complete
+and the index of the last sample) and the header of its result buffer. The gate
+measurements, the dividers, the result order FIFO, the formatter and the gate
+FIFO read the queue's head but never drive it, so they drop out of the model
+without a change to the queue. The gate FIFO holds 16 beats in the package copy
+that the proof reads (``GateFifoDepth``), so that it stays in flops and needs no
+RAM macro.
+
+The source follows what the sequencer and the echo processing deliver at the
+unit's ports:
+
+- a descriptor is pushed only while fewer than two entries are taken, and an
+  entry is free again two cycles after the item that pops it has arrived.
+  One descriptor is marked. Its fields are passed on bit by bit, so one free bit
+  of every LAW and of ENTRY is enough to tell it from the others, and
+  SWEEP_LAST and the gate settings are free;
+- shots follow their descriptors in order, and the first item of a shot comes
+  at least one cycle after its descriptor was pushed;
+- a shot is a start group (n = -R, ``first``), one group for each record sample
+  n = 0 to L - 1 and an end group (n = L + R - 1, ``last``). These are the
+  items that the echo processing forwards, because it drops the roll slots. A
+  group is one item of every beam in consecutive cycles, and groups start at
+  least ``CLK_PER_SAMPLE`` cycles apart;
+- L is 1 to 16, and it and the fit span are held for the whole run;
+- an abort marker may come between groups while a shot is pending and its end
+  group has not begun, also before its start group. A sweep-end marker may come
+  between groups while no shot has begun;
+- the envelope data and the ``tready`` input are free, and reset is asserted in
+  the first cycle and again at any time.
 
 Properties
 ----------
@@ -280,22 +329,59 @@ truncated with its closing beat, or counted as lost, and never twice.
 ``PROGRESS_LAT`` is 24 and ``ENV_LAT`` 20 in the proofs, where the stand-ins
 shorten the path. In simulation they are 4,096 and 255.
 
+The descriptor queue of ``npa_post`` is covered by these properties as follows.
+``desc_no_overflow`` and ``desc_no_underflow`` state the contract at the ports.
+A slip of the queue itself, such as a lost, extra or late pop or a head read
+from the wrong entry, gives the marked record the LAW and ENTRY of another
+descriptor and fails ``rec_mark_order``. ``env_pop_once`` and
+``env_pop_latency`` give exactly one pop item toward the gates for every pop at
+the input, ``rec_mark_abort`` covers the abort marker, and ``env_end_forward``
+the sweep-end marker. We checked this on copies of ``npa_post_out`` with four
+one-line faults: a pop also on the sweep-end marker, no pop on the abort marker,
+a pop on the last slot of every beam (``NBEAM`` = 2), and the head read from the
+newest entry. The accounting task failed on ``rec_mark_order`` for each within
+its own depth, in 15 to 60 s. The same four faults in ``npa_gate``, and a queue
+of depth 1, failed the ``npa_gate`` proofs on ``gate_queue_pop_once``,
+``gate_queue_order`` and ``gate_queue_accept``.
+
 Gate queue (``npa_gate_queue_check``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The gate unit keeps its descriptors in an ``npa_fifo`` of depth 2, whose order
-is proved by ``npa_fifo-flop2`` and checked in simulation by the FIFO checker.
-This checker adds the queue contract at the unit's ports. An entry is counted
-free two cycles after the item that pops it arrives, which is when the FIFO
-takes a new push.
+The gate unit keeps its descriptors in an ``npa_fifo`` of depth 2 and pops it
+one cycle after the end item of the last beam or an abort marker arrives. A
+record's result takes LAW and ENTRY from the head of the queue when the record
+closes, and is in the result buffer two cycles after the closing item arrived.
+The checker follows one marked shot from its descriptor push, as the record
+checker does, and compares the result of every record that the shot closes. In
+the proofs the solver chooses the shot. In simulation the next descriptor is
+marked once the results of the last marked shot have been compared.
 
 =========================== ==========================================================
 Property                    Statement
 =========================== ==========================================================
-``gate_queue_no_overflow``  a descriptor is pushed only while fewer than two are held
+``gate_queue_no_overflow``  a descriptor is pushed only while fewer than two entries
+                            are taken, counting an entry free two cycles after the
+                            item that pops it arrives
 ``gate_queue_no_underflow`` an end item of the last beam or an abort marker arrives
                             only while a descriptor is held
+``gate_queue_owner``        a record item arrives only while a descriptor is held
+``gate_queue_marker``       a sweep-end marker arrives only while no record is open
+``gate_queue_accept``       the queue takes every push
+``gate_queue_pop_once``     the queue pops exactly in the cycle after an end item of
+                            the last beam or an abort marker arrives, and never
+                            otherwise, so once per shot and never on a sweep-end
+                            marker
+``gate_queue_order``        every result of the marked shot carries LAW and ENTRY of
+                            the marked descriptor, so the descriptor used is the
+                            oldest one held
+``gate_queue_abort``        such a result has ABORT set exactly when an abort marker
+                            closed its record
 =========================== ==========================================================
+
+The first four are the contract that the sequencer and the echo processing keep
+at the unit's ports. In the proofs the source keeps them by construction, and
+the simulation checks them against the real neighbours. The last four are
+proved of the unit.
 
 Readings of the specification
 -----------------------------
@@ -337,6 +423,14 @@ at the default build and at ``NCH`` = 16, ``NBEAM`` = 1, ``CLK_PER_SAMPLE`` = 2,
 ``ADC_W`` = 14. With ``ENV_LAT`` lowered to 10 and ``PROGRESS_LAT`` to 8 the
 ``t_abort`` test failed on ``env_pop_latency`` and ``rec_mark_progress``.
 
+With the gate queue checker in its present form, ``t_abort``, ``t_abort_idle``,
+``t_abort_setup``, ``t_gate_stall_end``, ``t_gates_edges``, ``t_skip_last`` and
+``t_sweep_int`` passed in the simulator at the default build. ``t_abort``,
+``t_gate_stall_end``, ``t_gates_edges``, ``t_skip_last`` and ``t_sweep_int``
+passed in both simulators at ``NCH`` = 16, ``NBEAM`` = 1, ``CLK_PER_SAMPLE`` =
+2, ``ADC_W`` = 14. With ``gate_queue_order`` made to fail on every result of a
+record that was not aborted, ``t_abort`` failed on it, as it should.
+
 What the proofs leave out
 -------------------------
 
@@ -348,11 +442,17 @@ What the proofs leave out
   full proof with PDR did not finish in 15 minutes.
 - The latency bounds ``env_pop_latency`` and ``rec_mark_progress`` are proved
   for the shortened path only. The real bounds are checked in simulation.
-- The gate queue is not in a proof. Its order rests on the ``npa_fifo`` proofs,
-  and its contract is checked in simulation. That no push finds two held
-  descriptors at the gates rests on the sequencer, which pushes 64 cycles after
-  a trigger and at least a record after the previous shot, and on the path
-  through the echo processing being shorter than that.
+- The gate queue is proved for records of 1 to 16 samples. Only the compare
+  with the last sample index depends on L. At up to 64 samples the proof took
+  190 s at ``NBEAM`` = 1 and did not finish in 15 minutes at ``NBEAM`` = 2.
+- The gate queue proofs end at the result buffers. The order FIFO, the
+  formatter and the gate FIFO behind them are checked in simulation, where the
+  gate results are compared with the model, and their FIFOs by the
+  ``npa_fifo`` proofs.
+- That the sequencer and the echo processing keep the contract at the gate
+  ports is checked in simulation only. The sequencer pushes 64 cycles after a
+  trigger and at least a record after the previous shot, far later than the two
+  cycles that the gate queue needs.
 - The sequencer's own descriptor pushes and slot issue are checked against the
   queue contract in simulation only.
 - At depth 40 the response bound is proved only for requests taken in the first
@@ -376,8 +476,8 @@ every output is equal in every cycle. SymbiYosys builds the model, and ABC's
 UNDECIDED) and ``mutant proofs: N passed, M failed``, and fails on anything but
 PROVED. Each proof has 300 s (``MUTANT_PROOF_LIMIT``) and its PDR step 200 s.
 When ABC finds the networks unequal, SymbiYosys replays the miter for 24 cycles
-and keeps the trace. With ``-j8`` the eight proofs took 2.5 min on a busy
-machine. The work folders are under ``build/<config>/mutant_proofs``.
+and keeps the trace. With ``-j8`` the 28 proofs of the ten mutants took 2.7 min
+on a busy machine. The work folders are under ``build/<config>/mutant_proofs``.
 
 Registers without a reset and memory arrays start at zero in both copies, and
 registers with a reset start from it. Undefined values, such as a read past the
@@ -403,33 +503,97 @@ As a check of the cut, the same miter finds the difference of m12, a mutant of
 ``npa_lawmem`` that its test kills, within three cycles.
 
 Mutant m01 changes only the reset positions of the active TCG table, so the
-output ``tcg_o`` of ``npa_regs_shadow`` does differ after reset. Its miter
-therefore feeds each copy's table to its own ``npa_post_tcg``, the only reader
-of the table, and compares the other outputs of ``npa_regs_shadow`` and every
-output of the TCG stage. It assumes the record framing that the sequencer
-guarantees: after a reset or a settings commit, the next sample slot is the
-first slot of a record.
+output ``tcg_o`` of ``npa_regs_shadow`` does differ after reset. The reset table
+has unity gain and zero slope at every point, so the TCG stage
+(``npa_post_tcg``), the only reader of the table, applies unity gain whatever
+the positions are, and the first commit replaces the whole table. A miter
+through both units did not decide in 10 min, so we split the proof into three
+parts:
+
+- ``m01`` compares the two copies of ``npa_regs_shadow``. It asserts every
+  output equal except ``tcg_o``, and for ``tcg_o`` that each copy holds its own
+  reset table until the first commit after a reset and that both hold the same
+  table from then on.
+- ``m01_tcg`` runs two TCG stages. Until the first commit after a reset one
+  reads the original reset table and the other the mutant's, and from then on
+  both read one shared free table that may change in any cycle. The record
+  length and the output mode are shared free inputs. The miter assumes the
+  record framing that the sequencer guarantees: after a reset or a settings
+  commit, the next sample slot is the first slot of a record.
+- ``m01_gain`` is the same miter with the register equalities that
+  ``m01_tcg`` proves taken as assumptions, and it asserts every output equal.
+  ABC's signal correspondence uses these assumptions as constraints
+  (``scorr -c``) and matches the two multiply pipelines register by register.
+
+The point state of the gain accumulator (next point, loaded flag and slope
+point) differs between the two TCG stages until the first record start after
+the first commit, so signal correspondence alone cannot match them. ``m01_tcg``
+is therefore proved by SymbiYosys's k-induction (depth 4) with an invariant
+that states this:
+
+- every register of the stage ahead of the multiply is equal in both copies,
+  also during reset;
+- from the first record start until the first commit the gain is unity;
+- between a commit and the next record start no sample reaches the gain
+  accumulator;
+- after that record start the point states are equal (the slope point only
+  while the loaded flag is set).
+
+It also compares the outputs that do not pass the multiply. The parts are
+joined by the same induction over the cycles as the halves of m19 below. The
+table rule that ``m01`` proves is what ``m01_tcg``
+assumes, and the equalities that ``m01_tcg`` proves are what ``m01_gain``
+assumes, so no part relies on its own result. Both miters read the two reset
+tables from one package (``formal/mutants/npa_m01_pkg.sv``). As checks, a false
+assertion (a gained envelope that is never 5) fails under the constraints of
+``m01_gain`` within 7 cycles, so the constraints are not contradictory, and a
+mutant reset table with a different gain at point 0 fails the base case of
+``m01_tcg`` in the fourth cycle.
 
 ====== ==================== =========== ===================================== ==============================
 Mutant Unit                 Result      Proof                                 Parameters
 ====== ==================== =========== ===================================== ==============================
-m01    ``npa_regs_shadow``  waived      undecided in 10 min (TCG stage miter) NCH 16, CLK_PER_SAMPLE 2
+m01    ``npa_regs_shadow``  proved      full, three parts with the TCG stage  NCH 16, CLK_PER_SAMPLE 2
 m06    ``npa_seq``          proved      full                                  NCH 16, NBEAM 2, NLAW 32
 m07    ``npa_regs_shadow``  proved      full                                  NCH 16, CLK_PER_SAMPLE 2
 m08    ``npa_regs_shadow``  proved      full                                  NCH 16, CLK_PER_SAMPLE 2
 m13    ``npa_lawmem``       proved      full, RAMs cut                        NCH 16, NLAW 32
 m14    ``npa_lawmem``       proved      full, RAMs cut                        NCH 16, NLAW 32
-m19    ``npa_dgen``         waived      undecided in 15 min                   NCH 16, NBEAM 1, NLAW 32, DLY 256
+m19    ``npa_dgen``         proved      full, lanes cut, one proof per lane   NCH 16, NBEAM 1, NLAW 32, DLY 256
 m20    ``npa_adder_tree``   proved      full (combinational)                  N 16
 m25    ``npa_post_out``     proved      full, FIFO RAM cut                    NBEAM 1
 m27    ``npa_gate_unit``    proved      full (PDR)                            no parameters
 ====== ==================== =========== ===================================== ==============================
 
-The two waivers and their reasons are in ``dv/mutants/waivers.tsv``. Both are
-reset values that no output can show. In m19 the data flag of the address
-stage resets high, but every reader of that flag also requires the valid flag,
-which resets low, and the flag is reloaded in the first cycle after reset. In
-m01 the reset table has unity gain and zero slope at every point, so the TCG
-stage applies the same gain whatever the positions are, and the first commit
-replaces the whole table. Their miters stay in ``formal/mutants/`` and run with
-``MUTANT_PROOF_IDS="m01 m19"``.
+No mutant is waived, so ``dv/mutants/waivers.tsv`` holds only its header. Both
+former waivers, m01 and m19, change a reset value that no output can show. In
+m19 the data flag of the address stage resets high, but every reader of that
+flag also requires the valid flag, which resets low, and the flag is reloaded
+in the first cycle after reset.
+
+The miter of the whole delay generator did not decide in 15 min, so we split the
+m19 proof at the lane ports into two halves:
+
+- ``m19`` replaces the lanes of both copies by a cut module whose outputs come
+  from one free input per lane index, shared by both copies. It asserts every
+  output of the unit equal, and every lane input equal except that the data
+  flag only has to match while the valid flag is high. Comparing the data flag
+  unconditionally instead fails in the first cycle, which checks that the lane
+  inputs are really compared.
+- ``m19_lane0`` to ``m19_lane15`` each pair two real lanes of one lane index
+  (``LANE``), give them shared free inputs except for two data flags that may
+  differ only while the valid flag is low, and assert equal lane outputs.
+  Without that assumption the miter fails in the first cycle. The lanes differ
+  only in ``LANE``, which places the lane for the taper, so every lane index
+  at NCH 16 gets its own proof. All 16 lanes in one miter did not decide in
+  300 s, and one lane takes under 10 s.
+
+Together the halves prove the whole unit equal at NCH 16, NBEAM 1, DLY_DEPTH 256
+and NLAW 32. The argument is an induction over the cycles. Every lane output
+is a register, so the lane outputs in a cycle depend only on the lane inputs of
+earlier cycles. If the lane inputs of both copies have met the relation in
+every earlier cycle, the lane proofs give equal lane outputs in this cycle. The
+cut half holds for any lane outputs that both copies share, so it holds for
+these, and gives equal unit outputs and related lane inputs in this cycle. In
+the first cycle reset is asserted in every miter, and both halves start from the
+same state rule as the other proofs.

@@ -4,15 +4,24 @@
 # and PDR (a miter left without registers goes to a combinational check, where UNSATISFIABLE
 # means equal), and a counterexample is replayed by SymbiYosys as a readable trace. Only a proof
 # passes; a counterexample, a time-out or an undecided run fails the target.
-MUTANT_PROOF_DIR    := $(BUILD_DIR)/mutant_proofs
-# The undecided ones (m01, m19) are waived in dv/mutants/waivers.tsv and run with
-# MUTANT_PROOF_IDS set on the command line.
-MUTANT_PROOF_IDS    ?= m06 m07 m08 m13 m14 m20 m25 m27
-MUTANT_PROOF_LIMIT  ?= 300
-MUTANT_PROOF_INPUTS := $(wildcard formal/mutants/*) dv/mutants/mutants.tsv \
-                       $(shell grep -v '^+' $(RTL_F)) $(MACRO_MODELS)
+MUTANT_PROOF_DIR         := $(BUILD_DIR)/mutant_proofs
+# A proof named like m19_lane3 is a part of the proof of m19 and applies the same row. It runs
+# m19_lane.sby with the lane index set to 3. The m19 proof is cut at the lane ports and needs
+# one lane proof for each lane index at its NCH of 16.
+# The proof of m01 has three parts: m01 for the shadow registers, m01_tcg for the control of the
+# TCG stage by k-induction (MUTANT_PROOF_INDUCTION, the induction task of its .sby), and
+# m01_gain for the gain path, whose miter assumes the register equalities that m01_tcg proves.
+# Its constraints are used by the signal correspondence (MUTANT_PROOF_CONSTRAINED).
+M19_LANES                := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
+MUTANT_PROOF_IDS         ?= m01 m01_tcg m01_gain m06 m07 m08 m13 m14 m19 \
+                            $(addprefix m19_lane,$(M19_LANES)) m20 m25 m27
+MUTANT_PROOF_INDUCTION   := m01_tcg
+MUTANT_PROOF_CONSTRAINED := m01_gain
+MUTANT_PROOF_LIMIT       ?= 300
+MUTANT_PROOF_INPUTS      := $(wildcard formal/mutants/*) dv/mutants/mutants.tsv \
+                            $(shell grep -v '^+' $(RTL_F)) $(MACRO_MODELS)
 
-MUTANT_PROOF_RESULTS := $(addprefix $(MUTANT_PROOF_DIR)/,$(addsuffix .result,$(MUTANT_PROOF_IDS)))
+MUTANT_PROOF_RESULTS     := $(addprefix $(MUTANT_PROOF_DIR)/,$(addsuffix .result,$(MUTANT_PROOF_IDS)))
 
 .PHONY: mutant-proofs
 
@@ -26,14 +35,34 @@ $(MUTANT_PROOF_DIR)/%.result: $(MUTANT_PROOF_INPUTS)
 	ln -s $(CURDIR)/syn/macros $$dir/macros; \
 	ln -s $(CURDIR)/formal/mutants $$dir/miter; \
 	{ grep '^+' $(RTL_F); grep -v '^+' $(RTL_F); ls syn/macros/*.v | sed 's|^syn/||'; } > $$dir/design.f; \
-	cp formal/mutants/$*.sby $$dir/$*.sby; \
+	case $* in \
+	  *_lane[0-9]*) \
+	    lane=$(lastword $(subst _lane, ,$*)); \
+	    sed "s/-GLANE=0 /-GLANE=$$lane /" \
+	        formal/mutants/$(firstword $(subst _lane, _lane ,$*))_lane.sby > $$dir/$*.sby; \
+	    if ! grep -q -- "-GLANE=$$lane " $$dir/$*.sby; then \
+	      echo "UNDECIDED $* (no lane index in the proof script)" > $@; \
+	      touch -d @0 $@; \
+	      exit 0; \
+	    fi ;; \
+	  *) cp formal/mutants/$*.sby $$dir/$*.sby ;; \
+	esac; \
 	start=$$(date +%s); \
-	if ! formal/mutants/mutate.sh $* $$dir/mutant > $$dir/mutate.log 2>&1; then \
+	if ! formal/mutants/mutate.sh $(firstword $(subst _, ,$*)) $$dir/mutant > $$dir/mutate.log 2>&1; then \
 	  echo "UNDECIDED $* (mutant does not apply, $$dir/mutate.log)" > $@; \
+	elif [ -n "$(filter $*,$(MUTANT_PROOF_INDUCTION))" ]; then \
+	  (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sby -f -d induction $*.sby induction > induction.log 2>&1); \
+	  if grep -q 'DONE (PASS' $$dir/induction.log; then \
+	    echo "PROVED $* (k-induction, $$(( $$(date +%s) - start )) s)" > $@; \
+	  elif grep -q 'DONE (FAIL' $$dir/induction.log; then \
+	    echo "DIFFERS $* (trace $$dir/induction/engine_0/trace.vcd)" > $@; \
+	  else \
+	    echo "UNDECIDED $* (no answer in $(MUTANT_PROOF_LIMIT) s, induction failed or a tool error, $$dir)" > $@; \
+	  fi; \
 	elif ! (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sh -c \
 	    'sby -f -d model $*.sby model > model.log 2>&1 && \
 	     yosys -q -s miter/npa_miter_aiger.ys > aiger.log 2>&1 && \
-	     yosys-abc -c "read_aiger miter.aig; fold; strash; print_stats; dprove -v -T 200" > prove.log 2>&1'); then \
+	     yosys-abc -c "read_aiger miter.aig; $(if $(filter $*,$(MUTANT_PROOF_CONSTRAINED)),scorr -c -m; )fold; strash; print_stats; dprove -v -T 200" > prove.log 2>&1'); then \
 	  echo "UNDECIDED $* (no answer in $(MUTANT_PROOF_LIMIT) s or a tool error, $$dir)" > $@; \
 	elif grep -qE '^(Networks are equivalent|UNSATISFIABLE)' $$dir/prove.log; then \
 	  echo "PROVED $* (full proof, $$(( $$(date +%s) - start )) s)" > $@; \

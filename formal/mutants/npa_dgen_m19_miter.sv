@@ -1,4 +1,4 @@
-// Miter of npa_dgen against its mutant m19, with every output compared from reset.
+// Miter of npa_dgen against its mutant m19 with the lanes cut, comparing every output and lane input.
 module npa_dgen_m19_miter
   import npa_pkg::*;
 #(
@@ -23,7 +23,14 @@ module npa_dgen_m19_miter
     input logic [WallW-1:0] fire_wall_i,
     input logic [NCH-1:0][63:0] knot_rd_data_i,
     input logic slot_valid_i,
-    input slot_tag_t slot_tag_i
+    input slot_tag_t slot_tag_i,
+
+    // CUT LANE OUTPUTS, SHARED BY BOTH COPIES
+    input logic [NCH-1:0] lane_clamp_i,
+    input logic [NCH-1:0][$clog2(DLY_DEPTH)-1:0] lane_rd_addr_i,
+    input logic [NCH-1:0][3:0] lane_rd_zero_i,
+    input logic [NCH-1:0][PhaseW-1:0] lane_phase_i,
+    input logic [NCH-1:0][WeightW-1:0] lane_weight_i
 );
 
   // OUTPUTS OF BOTH COPIES
@@ -133,8 +140,51 @@ module npa_dgen_m19_miter
     end
   end
 
+  // EQUAL LANE INPUTS
+  // The lanes are cut at their ports. The lane proof (npa_dgen_lane_m19_miter) shows that a lane
+  // gives the same outputs for inputs that are equal but for a data flag under a low valid flag,
+  // which is what this miter checks at every lane.
+  logic [NCH-1:0] same_lane;
+
+  for (genvar lane = 0; lane < NCH; lane++) begin : g_lane_check
+    assign same_lane[lane] =
+        u_original.g_lane[lane].u_lane.apod_we_i == u_mutant.g_lane[lane].u_lane.apod_we_i
+        && u_original.g_lane[lane].u_lane.apod_beam_i == u_mutant.g_lane[lane].u_lane.apod_beam_i
+        && u_original.g_lane[lane].u_lane.apod_i == u_mutant.g_lane[lane].u_lane.apod_i
+        && u_original.g_lane[lane].u_lane.fire_i == u_mutant.g_lane[lane].u_lane.fire_i
+        && u_original.g_lane[lane].u_lane.knot_we_i == u_mutant.g_lane[lane].u_lane.knot_we_i
+        && u_original.g_lane[lane].u_lane.knot_beam_i == u_mutant.g_lane[lane].u_lane.knot_beam_i
+        && u_original.g_lane[lane].u_lane.knot_i == u_mutant.g_lane[lane].u_lane.knot_i
+        && u_original.g_lane[lane].u_lane.acc_next_valid_i
+            == u_mutant.g_lane[lane].u_lane.acc_next_valid_i
+        && u_original.g_lane[lane].u_lane.acc_next_beam_i
+            == u_mutant.g_lane[lane].u_lane.acc_next_beam_i
+        && u_original.g_lane[lane].u_lane.acc_next_first_i
+            == u_mutant.g_lane[lane].u_lane.acc_next_first_i
+        && u_original.g_lane[lane].u_lane.acc_next_load_i
+            == u_mutant.g_lane[lane].u_lane.acc_next_load_i
+        && u_original.g_lane[lane].u_lane.round_valid_i
+            == u_mutant.g_lane[lane].u_lane.round_valid_i
+        && u_original.g_lane[lane].u_lane.taper_enable_i
+            == u_mutant.g_lane[lane].u_lane.taper_enable_i
+        && u_original.g_lane[lane].u_lane.taper_center_i
+            == u_mutant.g_lane[lane].u_lane.taper_center_i
+        && u_original.g_lane[lane].u_lane.taper_half_i
+            == u_mutant.g_lane[lane].u_lane.taper_half_i
+        && u_original.g_lane[lane].u_lane.taper_shift_i
+            == u_mutant.g_lane[lane].u_lane.taper_shift_i
+        && u_original.g_lane[lane].u_lane.addr_valid_i
+            == u_mutant.g_lane[lane].u_lane.addr_valid_i
+        && (!u_original.g_lane[lane].u_lane.addr_valid_i
+            || u_original.g_lane[lane].u_lane.addr_data_i
+            == u_mutant.g_lane[lane].u_lane.addr_data_i)
+        && u_original.g_lane[lane].u_lane.addr_beam_i == u_mutant.g_lane[lane].u_lane.addr_beam_i
+        && u_original.g_lane[lane].u_lane.addr_base_i == u_mutant.g_lane[lane].u_lane.addr_base_i
+        && u_original.g_lane[lane].u_lane.addr_wall_i == u_mutant.g_lane[lane].u_lane.addr_wall_i;
+  end
+
   // EQUAL OUTPUTS
-  logic [10:0] same;
+  logic [11:0] same;
 
   assign same[0]  = original_knot_rd_valid == mutant_knot_rd_valid;
   assign same[1]  = original_knot_rd_law == mutant_knot_rd_law;
@@ -147,6 +197,7 @@ module npa_dgen_m19_miter
   assign same[8]  = original_dg_phase == mutant_dg_phase;
   assign same[9]  = original_dg_weight == mutant_dg_weight;
   assign same[10] = original_ev_clamp == mutant_ev_clamp;
+  assign same[11] = &same_lane;
 
   always_comb begin
     assert (&same);

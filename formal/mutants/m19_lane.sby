@@ -1,0 +1,25 @@
+[tasks]
+model
+trace
+
+[options]
+model: mode prep
+trace: mode bmc
+trace: depth 24
+
+[engines]
+trace: smtbmc yices
+
+[script]
+read_slang -DFORMAL -Wno-index-oob -I rtl --top npa_dgen_lane_m19_miter -GNBEAM=1 -GDLY_DEPTH=256 -GLANE=0 rtl/npa_pkg.sv rtl/npa_dgen_lane.sv miter/npa_dgen_lane_m19_miter.sv
+prep -flatten -top npa_dgen_lane_m19_miter
+memory_map
+setundef -zero -init
+opt -full
+
+[files]
+rtl
+mutant
+miter
+macros
+design.f
