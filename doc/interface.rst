@@ -590,8 +590,9 @@ have started get closing beats with ABORT set (and ``tuser`` TRUNC), and gate
 results with ABORT set. An abort acted on in cycle x (h + 2 for ``CMD.ABORT``)
 ends the shot only if x <= t_last. An abort acted on later ends nothing: its
 records complete normally, and the block still disarms and raises
-``IRQ.ABORT_END``. The closing beat of an aborted record counts the samples of the
-data beats written before the abort is acted on and has OVR and CLAMP clear, and its gate
+``IRQ.ABORT_END``. An aborted record keeps the data beats whose sample
+r + R - 1 of beat j (see `Status events`_) is formed from a strobe before cycle x. Its
+closing beat counts their samples and has OVR and CLAMP clear, and its gate
 result has zero gate fields and OVR and CLAMP clear. A shot aborted in setup
 produces nothing. The abort travels down the
 pipeline behind earlier shots, which complete normally. The block disarms and

@@ -175,6 +175,8 @@ void Model::reset() {
   arm_deferred_ = false;
   position_ = 0;
   abort_by_command_ = false;
+  abort_waiting_ = false;
+  abort_cycle_ = 0;
   shot_ = Shot{};
   tx_start_.assign(config_.nch, -1);
   tx_width_.assign(config_.nch, 0);
@@ -291,24 +293,28 @@ uint32_t Model::header_word(int law, int word) const {
 
 // AXI ACCESS
 int Model::axi_write(uint32_t addr, uint32_t data, uint32_t strb) {
+  settle_abort(kKeyEnd);
   use_untimed();
   return write_access(addr, data, strb);
 }
 
 // Commands act in cycle h + 2, so events that a write raises carry that cycle.
 int Model::axi_write_at(int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
+  settle_abort(cycle);
   use_cycle(cycle + 2);
   write_cycle_ = cycle;
   return write_access(addr, data, strb);
 }
 
 int Model::axi_read(uint32_t addr, uint32_t* data) {
+  settle_abort(kKeyEnd);
   use_untimed();
   return read_access(addr, data, kKeyEnd);
 }
 
 // A read whose AR handshake is in cycle h returns the values of cycle h + 1.
 int Model::axi_read_at(int64_t cycle, uint32_t addr, uint32_t* data) {
+  settle_abort(cycle);
   use_cycle(cycle);
   return read_access(addr, data, seen_in(cycle + 1));
 }
@@ -671,9 +677,15 @@ void Model::command(uint32_t bits) {
     commit_request_ = Request{true, timed_, write_cycle_, request_key, kKeyStart};
   }
 
-  // Commands act in cycle h + 2, and ABORT_END counts in h + 3.
+  // Commands act in cycle h + 2, and ABORT_END counts in h + 3. The strobes of h + 1 and
+  // earlier still belong to the shot, so a timed abort of a running shot waits for cycle h + 2.
   if (bits & kCmdAbort) {
-    abort_shot();
+    if (timed_ && strobes_timed_ && shot_.active) {
+      if (!abort_waiting_) abort_cycle_ = write_cycle_ + 2;
+      abort_waiting_ = true;
+    } else {
+      abort_shot();
+    }
     abort_by_command_ = true;
     status_.set(next_event_stamp(), StatusFile::kIrq, kIrqAbortEnd);
   }
@@ -708,6 +720,10 @@ void Model::apply_swap(const Stamp& at) {
   active_sweep_.bank_a = (sweep_next_ >> 1) & 1;
   active_sweep_.bank_b = (sweep_next_ >> 2) & 1;
   active_sweep_.seq_len = (sweep_next_ >> 16) & 0x1FF;
+  if (active_sweep_.seq_len == 0) {
+    armed_ = false;
+    arm_deferred_ = false;
+  }
   swap_pending_ = false;
   swap_request_.pending = false;
   swap_request_.clear_key = at.timed ? at.key : kKeyStart;
@@ -767,6 +783,7 @@ void Model::try_boundary(bool at_fire) {
 }
 
 void Model::sync() {
+  settle_abort(kKeyEnd);
   use_untimed();
   apply_pending(true);
 }
@@ -858,6 +875,7 @@ int Model::fire() {
 // A trigger accepted in cycle t whose entry is skipped counts the skip in t + 4. An entry that
 // fires is left to fire(), and a trigger held at a boundary is left to it as well.
 int Model::trigger_at(int64_t cycle) {
+  settle_abort(cycle);
   use_cycle(cycle);
   if (wall_ == 0 || shot_.active || !armed_ || active_sweep_.seq_len == 0) return -1;
   if (position_ == 0 && (swap_pending_ || commit_pending_)) return -1;
@@ -948,6 +966,7 @@ bool Model::fire_times(int channel, int* start, int* width) const {
 
 // CHANNELS
 void Model::strobe(const int* adc, const int* ovr) {
+  settle_abort(kKeyEnd);
   use_untimed();
   take_channel_changes(kKeyEnd);
   channel_strobe(adc, ovr);
@@ -961,6 +980,7 @@ void Model::strobe_at(int64_t cycle, const int* adc, const int* ovr) {
   const bool early = strobes_timed_ && cycle - last_strobe_cycle_ < config_.cps;
   strobes_timed_ = true;
   last_strobe_cycle_ = cycle;
+  settle_abort(cycle);
   use_cycle(cycle);
   if (early) set_err_later(1, kErrStrobe);
   take_channel_changes(seen_in(cycle));
@@ -1140,19 +1160,27 @@ void Model::abort_shot() {
   if (!shot_.active) return;
   const Settings& s = shot_.settings;
   if (shot_.next_n > -roll_) {
-    // Records that have started close with ABORT. Their data beats stand for any content.
-    const size_t count = (s.rec_len + s.decim - 1) / s.decim;
+    // Records that have started close with ABORT, and OVR and CLAMP clear. The abort follows
+    // the last formed sample down the pipeline, so data beat j is written when sample r + R - 1
+    // of its last record sample r was formed. The data beats stand for any content.
+    const int64_t length = s.rec_len;
+    const int64_t step = 4 * int64_t{s.decim};
+    const size_t full = (s.rec_len + s.decim - 1) / s.decim;
+    size_t beats = 0;
+    while (4 * beats < full && std::min(step * int64_t(beats + 1), length) + roll_ - 2 < shot_.next_n) {
+      beats++;
+    }
+    const size_t count = std::min(4 * beats, full);
     for (int b = 0; b < config_.nbeam; b++) {
       const BeamShot& beam = shot_.beams[b];
       const uint32_t user = uint32_t(beam.law) | uint32_t(b) << 10;
-      for (size_t j = 0; j < (count + 3) / 4; j++) {
+      for (size_t j = 0; j < beats; j++) {
         Beat beat;
         beat.user = user | (j == 0 ? 1u << 8 : 0u);
         rec_queue_[b].push_back(beat);
       }
       Beat closing;
-      closing.data = uint64_t(count) | uint64_t{1} << 33 | uint64_t(shot_.ovr) << 34 |
-                     uint64_t(beam.clamp) << 35 | uint64_t(shot_.entry & 0xFFFF) << 48;
+      closing.data = uint64_t(count) | uint64_t{1} << 33 | uint64_t(shot_.entry & 0xFFFF) << 48;
       closing.user = user | 1u << 9;
       closing.last = true;
       rec_queue_[b].push_back(closing);
@@ -1161,8 +1189,7 @@ void Model::abort_shot() {
         Beat beat;
         if (k == 0) {
           beat.data = uint64_t(beam.law) | uint64_t(b) << 8 | uint64_t(shot_.entry & 0xFFFF) << 16 |
-                      uint64_t{1} << 33 | uint64_t(shot_.ovr) << 34 | uint64_t(beam.clamp) << 35 |
-                      uint64_t(s.rec_len) << 48;
+                      uint64_t{1} << 33 | uint64_t(s.rec_len) << 48;
         }
         beat.user = user | 1u << 9 | (k == 0 ? 1u << 8 : 0u);
         beat.last = k == kGateBeats - 1;
@@ -1174,7 +1201,22 @@ void Model::abort_shot() {
   shot_.active = false;
 }
 
+// A CMD.ABORT acted on in cycle x ends the shot only if its last formed sample comes from a strobe
+// in x or later.
+void Model::settle_abort(int64_t cycle) {
+  if (!abort_waiting_ || abort_cycle_ > cycle) return;
+  abort_waiting_ = false;
+  const bool timed = timed_;
+  const int64_t key = event_key_;
+  use_cycle(abort_cycle_);
+  abort_shot();
+  try_boundary();
+  timed_ = timed;
+  event_key_ = key;
+}
+
 void Model::abort() {
+  settle_abort(kKeyEnd);
   // A CMD.ABORT already passed through axi_write ends the shot; the same event is not taken twice.
   if (abort_by_command_) return;
   // With the last strobe in cycle t, the watchdog fires in w = t + WDOG + 1 and counts in w + 1.

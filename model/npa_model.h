@@ -72,6 +72,8 @@ class Model {
   // commit or swap applied, and commit_at must come before any strobe of cycle c + 1 or later.
   // trigger_at gives the cycle t of an accepted trigger, so that a skipped entry counts in t + 4.
   // Status words keep a history of kHistoryCycles, so an access may be given that much late.
+  // A CMD.ABORT of a running shot is acted on by the first later call whose cycle reaches h + 2,
+  // so every strobe before h + 2 must be given ahead of that call.
   int axi_write_at(int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb);
   int axi_read_at(int64_t cycle, uint32_t addr, uint32_t* data);
   void strobe_at(int64_t cycle, const int* adc, const int* ovr);
@@ -225,6 +227,7 @@ class Model {
   void form_sample(int64_t n);
   void finish_shot();
   void abort_shot();
+  void settle_abort(int64_t cycle);
   std::vector<int32_t> chain_input(const BeamShot& beam, int norm_shift) const;
   void keep_trace(const BeamShot& beam, int index, const std::vector<int32_t>& input);
 
@@ -262,6 +265,8 @@ class Model {
   bool arm_deferred_ = false;
   int position_ = 0;
   bool abort_by_command_ = false;
+  bool abort_waiting_ = false;  // a CMD.ABORT not yet acted on
+  int64_t abort_cycle_ = 0;  // x = h + 2
   Shot shot_;
   uint64_t shots_fired_ = 0;
   std::vector<int> tx_start_;

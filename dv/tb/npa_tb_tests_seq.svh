@@ -165,32 +165,6 @@ function void seq_check_shot(string what, bit aborted, int closings_from, int ga
   end
 endfunction
 
-// The model is given the abort after the strobe of cycle h + 1 and before
-// that of cycle h + 2, because the command acts in h + 2 and the model
-// would otherwise end the shot ahead of strobes that come before that cycle.
-task seq_abort_at(input longint at, output longint served);
-  int resp;
-  int saved;
-  served = -1;
-  resp   = -1;
-  @(negedge vif.clk);
-  while (edge_cycle() + 1 < at) @(negedge vif.clk);
-  saved = axi_jitter;
-  axi_jitter = 0;
-  fork
-    axi_write_raw(RegCmd, CmdAbort, 4'hF, resp, 1'b0);
-    begin
-      @(write_served);
-      served = last_write_h;
-      while (edge_cycle() < served + 1) @(posedge vif.clk);
-      #0.1;
-      void'(npa_model_axi_write_at(model, served, int'(RegCmd), int'(CmdAbort), 32'hF));
-    end
-  join
-  axi_jitter = saved;
-  if (resp != 0) npa_log::error($sformatf("CMD.ABORT write: BRESP %0d", resp));
-endtask
-
 // Every change of STATUS until the block is idle and disarmed, with the
 // read's cycle from the given write.
 task seq_status_trace(longint from, int max_cycles);
@@ -347,10 +321,36 @@ task t_swap_empty();
   check_end(0, 3, 0, -1);
 endtask
 
+// Receive laws of bank B for table 1 entry 0. Channel 0 of every beam reads
+// past DLY_MAX at record sample 2, so each record of the shot has a clamped delay.
+task seq_clamp_laws(int len);
+  int law;
+  bit [63:0] word;
+  make_laws(1, 0, nbeam, 10, 30, 8, adc_max / 5, len, norm_default);
+  for (int b = 0; b < nbeam; b++) begin
+    law = bank_laws + b;
+    laws[law].junk_knots = 1'b0;
+    laws[law].knot_pos[1] = 2;
+    laws[law].knot_pos[2] = 3;
+    program_law(law);
+    for (int k = 1; k <= 2; k++) begin
+      for (int ch = 0; ch < nch; ch++) begin
+        word = laws[law].knot_word(k, ch);
+        if (k == 1 && ch == 0) word = 64'((dly_max + 8) * KnotDelayOne);
+        wr(law_addr(law, 8 * (128 * k + ch)), word[31:0], 4'hF, 0);
+        wr(law_addr(law, 8 * (128 * k + ch) + 4), word[63:32], 4'hF, 0);
+      end
+    end
+  end
+  program_entry(1, 0, bank_laws + 10, bank_laws);
+endtask
+
 // CMD.ABORT acted on in each cycle from CPS + 2 cycles before the strobe
 // of the shot's last formed sample to NBEAM cycles after it, one shot per
 // placement. A trigger in the first cycle in which the shot would be idle
-// finds the block disarmed.
+// finds the block disarmed. Two more placements, in the cycle of that strobe
+// and one after it, use a shot with an overrange bit on one of its strobes
+// and a clamped delay in every record.
 task t_abort_tail();
   int first_offset;
   int placements;
@@ -358,39 +358,56 @@ task t_abort_tail();
   int closings_from;
   int gates_from;
   int offset_seen;
+  int offset;
   int unsigned data;
   longint t_last;
   longint served;
   bit aborted;
+  bit flagged;
+  string kind;
   bit placed[int];
+  bit flagged_placed[int];
   first_offset = -(cps + 2);
-  placements = nbeam - first_offset + 1;
+  placements = nbeam - first_offset + 1 + 2;
   budget = 200000 + longint'(placements) * (t_prf_min(filter_roll + 13, int'(RecLenMin)) + 3000);
   start_block();
   clear_counters();
   seq_setup(int'(RecLenMin));
+  seq_clamp_laws(int'(RecLenMin));
 
-  for (int offset = first_offset; offset <= nbeam; offset++) begin
+  for (int pass = 0; pass < placements; pass++) begin
+    flagged = (pass >= placements - 2);
+    offset = flagged ? pass - placements + 2 : first_offset + pass;
+    kind = "";
+    if (flagged) kind = " of a shot with OVR and CLAMP";
+    if (flagged && pass == placements - 2) set_sweep(1, 1'b0, 1'b1, 1);
     shots = fires_seen;
     closings_from = seq_closing.size();
     gates_from = seq_gate_head.size();
+    wr(RegErr, (1 << ErrClamp) | (1 << ErrOverrange), 4'hF, 0);
     wr(RegCmd, CmdArm, 4'hF, 0);
     pin_trigger(edge_cycle() + 8);
     wait_fires(shots + 1, int'(TSetup) + 4 * cps + 40);
     if (fires_seen != shots + 1) return;
     t_last = seq_last_strobe(fire_cycles[shots]);
+    if (flagged) ovr_on_strobe(fire_cycles[shots] + longint'(set_start) * cps, 0);
 
     // ABORT AND A LATE TRIGGER
     fork
-      seq_abort_at(t_last + offset - 2, served);
+      begin
+        write_in_cycle(RegCmd, CmdAbort, t_last + offset - 2);
+        served = last_write_h;
+      end
       pin_trigger(t_last + nbeam);
     join
     offset_seen = int'(served + 2 - t_last);
-    placed[offset_seen] = 1'b1;
+    if (flagged) flagged_placed[offset_seen] = 1'b1;
+    else placed[offset_seen] = 1'b1;
     aborted = (offset_seen <= 0);
     npa_log::info($sformatf(
-                  "abort acted on %0d cycles from the last strobe: %s expected",
+                  "abort acted on %0d cycles from the last strobe%s: %s expected",
                   offset_seen,
+                  kind,
                   aborted ? "aborted records" : "complete records"
                   ));
 
@@ -398,6 +415,10 @@ task t_abort_tail();
     poll(RegStatus, StatusArmed | StatusState, 0, 4000, "abort near the last strobe");
     rd_model(RegIrqStatus, 1 << IrqAbortEnd, data);
     if (data[IrqAbortEnd] != 1'b1) npa_log::error("IRQ.ABORT_END clear after CMD.ABORT");
+    if (flagged) begin
+      rd_expect(RegErr, (1 << ErrClamp) | (1 << ErrOverrange),
+                (1 << ErrClamp) | (1 << ErrOverrange), "ERR.CLAMP and ERR.OVERRANGE of the shot");
+    end
     drain(200);
     if (fires_seen != shots + 1) begin
       npa_log::error($sformatf(
@@ -405,15 +426,23 @@ task t_abort_tail();
                      offset_seen
                      ));
     end
-    seq_check_shot($sformatf("abort %0d cycles from the last strobe", offset_seen), aborted,
+    seq_check_shot($sformatf("abort %0d cycles from the last strobe%s", offset_seen, kind), aborted,
                    closings_from, gates_from);
     wr(RegIrqStatus, 1 << IrqAbortEnd, 4'hF, 0);
   end
 
-  for (int offset = first_offset; offset <= nbeam; offset++) begin
-    if (!placed.exists(offset)) begin
+  for (int k = first_offset; k <= nbeam; k++) begin
+    if (!placed.exists(k)) begin
+      npa_log::error($sformatf("testbench: no abort was acted on %0d cycles from the last strobe", k
+                     ));
+    end
+  end
+  for (int k = 0; k <= 1; k++) begin
+    if (!flagged_placed.exists(k)) begin
       npa_log::error($sformatf(
-                     "testbench: no abort was acted on %0d cycles from the last strobe", offset));
+                     "testbench: no abort of the shot with OVR and CLAMP was acted on %0d cycles from the last strobe",
+                     k
+                     ));
     end
   end
   check_end(0, placements, 0, placements);

@@ -727,7 +727,9 @@ void test_abort() {
   bench.start_sweep(NPA_SWEEP(0, 1, 0, 2));
   bench.idle_strobes(1);
   CHECK_EQ(bench.model.fire(), 0);
-  bench.idle_strobes(kDMin + 5);
+  // Record sample n comes from the strobe F + 63 + 8 + n, so the last strobe below forms n = 90.
+  // Data beat j holds samples up to r = 12 (j + 1) - 1 and is written once r + 62 is formed.
+  bench.idle_strobes(kDMin + kRoll4 + 90);
   bench.write(NPA_IRQ_STATUS, 0xFF);
   bench.write(NPA_CMD, NPA_CMD_ABORT);
   bench.model.abort();
@@ -735,17 +737,18 @@ void test_abort() {
   CHECK_EQ(bench.read(NPA_IRQ_STATUS), NPA_IRQ_ABORT_END);
   CHECK_EQ(bench.read(NPA_ERR), 0u);
   const std::vector<Beat> record = bench.drain_rec(1);
-  // K = ceil(64 / 3) = 22 output samples in 6 data beats
-  CHECK_EQ(record.size(), size_t(7));
-  CHECK_EQ(record[0].user, 0x501u);
-  CHECK_EQ(record[6].user, 0x601u);
-  CHECK_EQ(record[6].data, kAbortBit | 22u);
+  CHECK_EQ(record.size(), size_t(3));
+  if (record.size() == 3) {
+    CHECK_EQ(record[0].user, 0x501u);
+    CHECK_EQ(record[2].user, 0x601u);
+    CHECK_EQ(record[2].data, kAbortBit | 8u);
+  }
   const std::vector<Beat> gate = bench.drain_gate(0);
   CHECK_EQ(gate.size(), size_t(8));
   CHECK_EQ(gate[0].data, kAbortBit | (uint64_t{64} << 48));
   CHECK_EQ(gate[0].user, 0x300u);
   CHECK_EQ(gate[7].user, 0x200u);
-  CHECK_EQ(bench.drain_rec(0).size(), size_t(7));
+  CHECK_EQ(bench.drain_rec(0).size(), size_t(3));
   CHECK_EQ(bench.drain_gate(1).size(), size_t(8));
   bench.idle_strobes(400);
   CHECK_EQ(bench.model.rec_avail(0), 0);

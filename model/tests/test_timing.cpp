@@ -496,6 +496,110 @@ void test_refusals() {
   CHECK(throws([&] { old.write_at(1000, NPA_ERR, 1); }));
 }
 
+// ABORT NEAR THE END OF A SHOT
+// CMD.ABORT with h acts in x = h + 2 and ends the shot only if x <= t_last. Channel 0 reads past
+// DLY_MAX and an overrange bit rides on a strobe of the shot, so a complete record carries OVR and
+// CLAMP and an aborted one has both clear.
+void abort_tail_case(int offset) {
+  Bench bench;
+  const int roll_4 = roll(kCps);
+  bench.write(NPA_LAW_HDR(0, 0), 0xFFFF0000u);
+  for (int w = 1; w < 4; w++) bench.write(NPA_LAW_HDR(0, w), 0xFFFFFFFFu);
+  for (int i = 0; i < 16; i++) bench.write(NPA_LAW_TXAP(0, i), NPA_TXAP(0, 1, 512));
+  bench.write(NPA_LAW_KNOT(0, 0, 0), 250 * 64);
+  bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
+  bench.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 1));
+  bench.write(NPA_CMD, NPA_CMD_SWAP);
+  bench.write(NPA_CMD, NPA_CMD_ARM);
+  bench.strobes(3);
+  CHECK_EQ(bench.model.fire(), 0);
+  const uint64_t fire_wall = bench.model.wall() - 1;
+  const uint64_t last = fire_wall + roll_4 + kDMin + kRecLenMin + roll_4 - 1;
+  const int64_t t_last = bench.strobe_cycle(last);
+  const int64_t h = t_last + offset - 2;
+
+  bench.strobes(10);
+  bench.ovr[5] = 1;
+  bench.strobe();
+  bench.ovr[5] = 0;
+  while (bench.next_cycle <= h) bench.strobe();
+  bench.write_at(h, NPA_CMD, NPA_CMD_ABORT);
+  CHECK_EQ(bench.model.shot_active(), t_last > h);
+  CHECK_EQ(bench.model.rec_avail(0), t_last > h ? 0 : 17);
+  while (bench.next_cycle < h + 2 + kCps) bench.strobe();
+  CHECK(!bench.model.shot_active());
+  CHECK_EQ(bench.read_at(h + 2, NPA_IRQ_STATUS) & NPA_IRQ_ABORT_END, 0u);
+  CHECK_EQ(bench.read_at(h + 3, NPA_IRQ_STATUS) & NPA_IRQ_ABORT_END, NPA_IRQ_ABORT_END);
+  CHECK_EQ(bench.read_at(h + 3, NPA_STATUS) & NPA_STATUS_ARMED, 0u);
+  CHECK_EQ(bench.read_at(h + 3, NPA_ERR) & (NPA_ERR_CLAMP | NPA_ERR_OVERRANGE),
+           NPA_ERR_CLAMP | NPA_ERR_OVERRANGE);
+
+  const bool aborted = offset <= 0;
+  std::vector<Beat> record;
+  Beat beat;
+  while (bench.model.rec_pop(0, &beat)) record.push_back(beat);
+  std::vector<Beat> gate;
+  while (bench.model.gate_pop(0, &beat)) gate.push_back(beat);
+  // The last data beat is written once sample L + R - 2, from the strobe t_last - CPS, is formed.
+  const size_t data_beats = offset > -kCps ? 16 : 15;
+  CHECK_EQ(record.size(), data_beats + 1);
+  CHECK_EQ(gate.size(), size_t(8));
+  if (record.size() != data_beats + 1 || gate.size() != 8) return;
+  const uint64_t abort_bit = uint64_t{1} << 33;
+  const uint64_t flags = uint64_t{3} << 34;
+  const uint64_t closing = record[data_beats].data;
+  if (aborted) {
+    CHECK_EQ(closing, abort_bit | uint64_t(4 * data_beats));
+    CHECK_EQ(record[data_beats].user, 0x200u);
+    CHECK_EQ(gate[0].data, abort_bit | uint64_t{kRecLenMin} << 48);
+    for (int k = 1; k < 8; k++) CHECK_EQ(gate[k].data, 0u);
+  } else {
+    CHECK_EQ(closing, flags | uint64_t{kRecLenMin});
+    CHECK_EQ(record[data_beats].user, 0u);
+    CHECK_EQ(gate[0].data & (abort_bit | flags), flags);
+  }
+}
+
+void test_abort_tail() {
+  for (int offset = -kCps - 2; offset <= 2; offset++) abort_tail_case(offset);
+}
+
+// SWAP TO AN EMPTY SWEEP
+// A swap that leaves an armed block with SEQ_LEN zero disarms it. A swap back to one entry leaves
+// it disarmed, and an arm before that is refused.
+void test_swap_empty() {
+  Bench bench;
+  bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
+  bench.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 1));
+  bench.write(NPA_CMD, NPA_CMD_SWAP);
+  bench.write(NPA_CMD, NPA_CMD_ARM);
+  bench.strobes(2);
+  CHECK(bench.model.armed());
+
+  const int64_t h = bench.next_cycle - 1;
+  bench.write_at(h - 4, NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 0));
+  bench.write_at(h, NPA_CMD, NPA_CMD_SWAP);
+  CHECK(!bench.model.armed());
+  CHECK_EQ(bench.read_at(h + 2, NPA_SWEEP_ACTIVE), NPA_SWEEP(0, 1, 0, 0));
+  CHECK_EQ(bench.read_at(h + 2, NPA_STATUS) & NPA_STATUS_ARMED, 0u);
+  CHECK_EQ(bench.read_at(h + 2, NPA_IRQ_STATUS) & NPA_IRQ_SWAP, NPA_IRQ_SWAP);
+  CHECK_EQ(bench.model.trigger_at(h + 3), -1);
+
+  bench.strobes(2);
+  const int64_t arm = bench.next_cycle;
+  bench.write_at(arm, NPA_CMD, NPA_CMD_ARM);
+  CHECK_EQ(bench.read_at(arm + 3, NPA_ERR) & NPA_ERR_ARM_REFUSED, NPA_ERR_ARM_REFUSED);
+  CHECK(!bench.model.armed());
+
+  bench.write_at(arm + 8, NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 1));
+  bench.write_at(arm + 12, NPA_CMD, NPA_CMD_SWAP);
+  CHECK_EQ(bench.read_at(arm + 14, NPA_SWEEP_ACTIVE), NPA_SWEEP(0, 1, 0, 1));
+  CHECK(!bench.model.armed());
+  bench.strobes(2);
+  CHECK_EQ(bench.model.fire(), -1);
+  CHECK_EQ(bench.read_at(bench.next_cycle, NPA_CNT_SHOTS), 0u);
+}
+
 }  // namespace
 
 int main() {
@@ -508,5 +612,7 @@ int main() {
   test_event_cycles();
   test_timed_matches_untimed();
   test_refusals();
+  test_abort_tail();
+  test_swap_empty();
   return check::finish("test_timing");
 }
