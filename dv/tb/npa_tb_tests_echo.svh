@@ -558,14 +558,19 @@
 
     // GATES AT THE RECORD EDGES
     // With the Hilbert coefficients at zero the envelope is |I|, so triangles
-    // and trapezoids give exact ties and flat tops. A second sweep replaces
-    // them with bursts under the reset Hilbert filter.
+    // and trapezoids give exact ties and flat tops. A later sweep replaces
+    // them with bursts under the reset Hilbert filter. The cases run in as
+    // many groups as the bank needs, each group on bank A from law 0.
     task t_gates_edges();
       int start;
       int len;
       int cases;
-      int entries;
+      int group;
+      int count;
       int laws_used;
+      int first_sweep;
+      bit has_doublets;
+      real level;
       gate_capture_t r;
       rec_capture_t rec;
       echo_t shapes[$];
@@ -577,254 +582,297 @@
       start = 120;
       len = 128;
       cases = 12;
-      entries = cases;
-      laws_used = cases + nbeam - 1;
-      set_norm = norm_default;
-      echo_laws(laws_used, 40);
-      for (int law = cases; law < laws_used; law++) set_gate(law, 0, 0, 65535, 2000, 1'b1);
+      group = echo_cases(cases);
 
-      // CASE 0: WINDOW FROM SAMPLE 0 ON A PLATEAU THAT BEGINS BEFORE THE RECORD
-      add_echo(0, EchoTrapezoid, -1.0, 6000.0 / beam_scale(0), 4.0, 5.0);
-      set_gate(0, 0, 0, 24, 3000, 1'b1);
-      set_gate(0, 1, 0, 0, 100, 1'b1);
-      set_gate(0, 2, 0, 65535, 1000, 1'b1);
-      set_gate(0, 3, 5, 10, 100, 1'b0);
+      for (int first_case = 0; first_case < cases; first_case += group) begin
+        count = (cases - first_case < group) ? cases - first_case : group;
+        laws_used = count + nbeam - 1;
 
-      // CASE 1: WINDOW ENDING AT L-1 ON A RISING EDGE
-      add_echo(1, EchoTriangle, real'(len + 3), 8000.0 / beam_scale(1), 20.0);
-      set_gate(1, 0, len - 16, 16, 3000, 1'b1);
-      set_gate(1, 1, 0, 100, 3000, 1'b1, 1'b1);
-      set_gate(1, 2, 20, 10, 3000, 1'b1, 1'b1);
-      set_gate(1, 3, len - 1, 1, 3000, 1'b1);
+        // LAWS AND SHAPES
+        // A swap to an empty sweep frees bank A and table 0 for the next group.
+        if (first_case != 0) set_sweep(0, 1'b0, 1'b0, 0);
+        echoes.delete();
+        echo_dither = 0.0;
+        set_norm = norm_default;
+        echo_laws(laws_used, 40);
+        for (int law = count; law < laws_used; law++) set_gate(law, 0, 0, 65535, 2000, 1'b1);
+        for (int e = 0; e < count; e++) edges_case(first_case + e, e, len);
 
-      // CASE 2: WINDOWS LONGER THAN THE RECORD AND BEYOND IT
-      add_echo(2, EchoTriangle, 100.0, 7000.0 / beam_scale(2), 6.0);
-      set_gate(2, 0, len - 40, 1000, 2000, 1'b1);
-      set_gate(2, 1, len + 5, 10, 100, 1'b1);
-      set_gate(2, 2, 0, 65535, 2000, 1'b1, 1'b1);
-      set_gate(2, 3, 3, 20, 60000, 1'b1, 1'b1);
+        // SETTINGS
+        // The fit positions expected below are those of a span of 1.
+        echo_program(laws_used, count, 1);
+        echo_settings(start, len, 1, 1);
+        foreach (hilbert[k]) hilbert[k] = 0;
+        write_hilbert();
+        wr(RegFitSpan, 0, 4'hF, 0);
+        commit_settings();
+        wr(RegIrqEnable, IrqAll, 4'hF, 0);
 
-      // CASE 3: GATE A NEVER CROSSES, FOLLOWERS DO NOT OPEN
-      add_echo(3, EchoTriangle, 60.0, 5000.0 / beam_scale(3), 8.0);
-      set_gate(3, 0, 40, 40, 10000, 1'b1);
-      set_gate(3, 1, 0, 20, 100, 1'b1, 1'b1);
-      set_gate(3, 2, 5, 20, 100, 1'b1, 1'b1);
-      set_gate(3, 3, 0, 65535, 100, 1'b1, 1'b1);
-
-      // CASE 4: GATE A DISABLED
-      add_echo(4, EchoTriangle, 50.0, 6000.0 / beam_scale(4), 8.0);
-      set_gate(4, 0, 30, 40, 1000, 1'b0);
-      set_gate(4, 1, 0, 30, 1000, 1'b1, 1'b1);
-      set_gate(4, 2, 30, 40, 1000, 1'b1);
-      set_gate(4, 3, 2, 30, 1000, 1'b1, 1'b1);
-
-      // CASE 5: SEVEN MAXIMA WITH TIES
-      begin
-        real heights[7];
-        heights = '{8000.0, 6000.0, 6000.0, 4000.0, 8000.0, 3000.0, 6000.0};
-        for (int k = 0; k < 7; k++) begin
-          add_echo(5, EchoTriangle, real'(20 + 12 * k), heights[k] / beam_scale(5), 4.0);
+        // EXACT SHAPES
+        first_sweep = capture_sweep;
+        rec_duty = 80;
+        gate_duty = 70;
+        echo_sweep(count, start, len);
+        for (int e = 0; e < count; e++) begin
+          if (find_gate(first_sweep, e, 0, r)) edges_check(first_case + e, r, len);
         end
-      end
-      set_gate(5, 0, 10, 100, 2500, 1'b1);
-      set_gate(5, 1, 60, 20, 2500, 1'b1);
-      set_gate(5, 2, 0, 16, 2500, 1'b1, 1'b1);
-      set_gate(5, 3, 0, 0, 0, 1'b0);
 
-      // CASE 6: FLAT TOPS
-      add_echo(6, EchoTrapezoid, 41.5, 7000.0 / beam_scale(6), 1.5, 4.0);
-      add_echo(6, EchoTrapezoid, 52.5, 5000.0 / beam_scale(6), 0.5, 3.0);
-      set_gate(6, 0, 30, 30, 2000, 1'b1);
-      set_gate(6, 1, 43, 10, 2000, 1'b1);
-      set_gate(6, 2, 52, 2, 2000, 1'b1);
-      set_gate(6, 3, 0, 0, 0, 1'b0);
-
-      // CASE 7: FOLLOWING GATES WITH START OFFSETS 0 AND ABOVE
-      add_echo(7, EchoTriangle, 30.0, 8000.0 / beam_scale(7), 10.0);
-      add_echo(7, EchoTriangle, 70.0, 5000.0 / beam_scale(7), 6.0);
-      add_echo(7, EchoTriangle, 100.0, 6000.0 / beam_scale(7), 6.0);
-      set_gate(7, 0, 10, 40, 4200, 1'b1);
-      set_gate(7, 1, 0, 10, 1000, 1'b1, 1'b1);
-      set_gate(7, 2, 40, 40, 1000, 1'b1, 1'b1);
-      set_gate(7, 3, 60, 65535, 1000, 1'b1, 1'b1);
-
-      // CASE 8: WINDOWS ON FALLING EDGES
-      add_echo(8, EchoTriangle, -2.0, 8000.0 / beam_scale(8), 14.0);
-      add_echo(8, EchoTriangle, 60.0, 6000.0 / beam_scale(8), 6.0);
-      set_gate(8, 0, 3, 6, 1000, 1'b1);
-      set_gate(8, 1, 63, 10, 1000, 1'b1);
-      set_gate(8, 2, 0, 0, 0, 1'b0);
-      set_gate(8, 3, 0, 0, 1000, 1'b1);
-
-      // CASE 9: MAXIMA ON THE WINDOW EDGES DO NOT COUNT
-      add_echo(9, EchoTriangle, 30.0, 8000.0 / beam_scale(9), 5.0);
-      add_echo(9, EchoTriangle, 45.0, 4000.0 / beam_scale(9), 5.0);
-      add_echo(9, EchoTriangle, 60.0, 6000.0 / beam_scale(9), 5.0);
-      set_gate(9, 0, 30, 31, 2000, 1'b1);
-      set_gate(9, 1, 0, 65535, 2000, 1'b1);
-
-      // CASE 10: WINDOW ENDS PAST 16 BITS
-      add_echo(10, EchoTriangle, 40.0, 6000.0 / beam_scale(10), 6.0);
-      set_gate(10, 0, 20, 40, 3000, 1'b1);
-      set_gate(10, 1, 65535, 10, 100, 1'b1, 1'b1);
-      set_gate(10, 2, 65530, 100, 100, 1'b1);
-      set_gate(10, 3, 65000, 65535, 100, 1'b1, 1'b1);
-
-      // CASE 11: DOUBLETS FOR RF TIES UNDER DECIMATION
-      // Equal weights of 512 make the beam sum an exact multiple of the
-      // normalize step, so the two samples of a doublet have equal magnitude.
-      for (int ch = 0; ch < nch; ch++) laws[11].apod[ch] = 512;
-      add_echo(11, EchoTriangle, 40.0, 6000.0 / beam_scale(11), 1.0);
-      add_echo(11, EchoTriangle, 41.0, -6000.0 / beam_scale(11), 1.0);
-      add_echo(11, EchoTriangle, 60.0, -6000.0 / beam_scale(11), 1.0);
-      add_echo(11, EchoTriangle, 61.0, 6000.0 / beam_scale(11), 1.0);
-      set_gate(11, 0, 30, 40, 3000, 1'b1);
-
-      // SETTINGS
-      // The fit positions expected below are those of a span of 1.
-      echo_program(laws_used, entries, 1);
-      echo_settings(start, len, 1, 1);
-      foreach (hilbert[k]) hilbert[k] = 0;
-      write_hilbert();
-      wr(RegFitSpan, 0, 4'hF, 0);
-      commit_settings();
-      wr(RegIrqEnable, IrqAll, 4'hF, 0);
-
-      // EXACT SHAPES
-      rec_duty  = 80;
-      gate_duty = 70;
-      echo_sweep(entries, start, len);
-
-      for (int e = 0; e < cases; e++) begin
-        if (!find_gate(0, e, 0, r)) continue;
-        case (e)
-          0: begin
-            expect_that(gate_crossed(r, 0) && gate_cross(r, 0) == 0, "A crosses on sample 0", r);
-            expect_that(gate_peak(r, 0) == 0, "A peak on sample 0", r);
-            expect_that(gate_fit(r, 0) && gate_pos(r, 0) == 16 * 3 - 8,
-                        "A fit on the plateau end (q = 8)", r);
-            expect_that(gate_maxima(r) == 1 && max_index(r, 0) == 3, "one maximum at 3", r);
-            expect_that(!gate_open(r, 1), "empty B does not open", r);
-            expect_that(gate_open(r, 2) && gate_peak(r, 2) == 0, "C clipped to the record", r);
-            expect_that(r.beats[4] == 0, "disabled D is zero", r);
+        // RF TIES UNDER DECIMATION BY 2
+        echo_settings(start, len, 2, 0);
+        commit_settings();
+        echo_sweep(count, start, len);
+        has_doublets = first_case <= 11 && 11 < first_case + count;
+        if (has_doublets && find_record(first_sweep + 1, 11 - first_case, 0, rec)) begin
+          int first_tie;
+          int second_tie;
+          first_tie  = rf_sample(rec, 20);
+          second_tie = rf_sample(rec, 30);
+          if ((nch & (nch - 1)) == 0 && !(first_tie > 0 && second_tie == -first_tie)) begin
+            npa_log::error($sformatf(
+                           "RF doublets of equal magnitude: output samples %0d and %0d, expected the earlier sample of each, +x and -x",
+                           first_tie,
+                           second_tie
+                           ));
           end
-          1: begin
-            expect_that(gate_peak(r, 0) == len - 1, "A peak at L-1", r);
-            expect_that(!gate_fit(r, 0) && gate_pos(r, 0) == 16 * (len - 1),
-                        "A without a fit at L-1", r);
-            expect_that(gate_crossed(r, 0) && gate_maxima(r) == 0, "A crosses, no maxima", r);
-            expect_that(gate_open(r, 1) && gate_peak(r, 1) == len - 1, "B follows to L-1", r);
-            expect_that(!gate_open(r, 2) && r.beats[3] == 0, "C past the record does not open", r);
-            expect_that(gate_crossed(r, 3) && gate_cross(r, 3) == 16 * (len - 1),
-                        "one-sample D crosses on its first sample", r);
-          end
-          2: begin
-            expect_that(gate_open(r, 0) && gate_peak(r, 0) == 100 && gate_pos(r, 0) == 1600,
-                        "A clipped, peak and fit at 100", r);
-            expect_that(!gate_open(r, 1) && r.beats[2] == 0, "B beyond the record is zero", r);
-            expect_that(gate_open(r, 2), "C follows to the end", r);
-            expect_that(gate_open(r, 3) && !gate_crossed(r, 3) && gate_cross(r, 3) == 0,
-                        "D open without a crossing", r);
-          end
-          3: begin
-            expect_that(gate_open(r, 0) && !gate_crossed(r, 0) && gate_cross(r, 0) == 0,
-                        "A open without a crossing", r);
-            expect_that(gate_peak(r, 0) == 60 && gate_fit(r, 0), "A peak and fit at 60", r);
-            expect_that(r.beats[2] == 0 && r.beats[3] == 0 && r.beats[4] == 0,
-                        "followers of an uncrossed A are zero", r);
-          end
-          4: begin
-            expect_that(r.beats[1] == 0 && r.beats[2] == 0 && r.beats[4] == 0,
-                        "disabled A and its followers are zero", r);
-            expect_that(gate_open(r, 2) && gate_crossed(r, 2), "C still works", r);
-          end
-          5: begin
-            expect_that(gate_peak(r, 0) == 20, "A peak on the first of two equal maxima", r);
-            expect_that(gate_maxima(r) == 4, "four of seven maxima kept", r);
-            expect_that(max_amp(r, 0) == max_amp(r, 1), "equal largest maxima", r);
-            expect_that(max_index(r, 0) == 20 && max_index(r, 1) == 68,
-                        "equal largest maxima in index order", r);
-            expect_that(max_amp(r, 1) > max_amp(r, 2), "maxima descending", r);
-            expect_that(max_amp(r, 2) == max_amp(r, 3), "equal second maxima", r);
-            expect_that(max_index(r, 2) == 32 && max_index(r, 3) == 44,
-                        "equal second maxima in index order", r);
-          end
-          6: begin
-            expect_that(gate_peak(r, 0) == 40, "A peak on the first plateau sample", r);
-            expect_that(gate_fit(r, 0) && gate_pos(r, 0) == 16 * 43 - 8,
-                        "A fit on the last plateau sample", r);
-            expect_that(gate_maxima(r) == 2 && max_index(r, 0) == 43 && max_index(r, 1) == 53,
-                        "flat-top maxima on their last samples", r);
-            expect_that(r.beats[7] == 0, "maxima 2 and 3 are zero", r);
-            expect_that(gate_peak(r, 2) == 52 && gate_pos(r, 2) == 16 * 53 - 8,
-                        "C on a two-sample plateau", r);
-          end
-          7: begin
-            expect_that(gate_open(r, 1) && gate_peak(r, 1) == 30, "B follows with offset 0", r);
-            expect_that(gate_open(r, 2) && gate_peak(r, 2) == 100, "C follows with offset 40", r);
-            expect_that(gate_open(r, 3) && gate_peak(r, 3) == 100, "D follows to the end", r);
-          end
-          8: begin
-            expect_that(gate_peak(r, 0) == 3 && !gate_fit(r, 0) && gate_pos(r, 0) == 48,
-                        "A falling from the record start has no fit", r);
-            expect_that(gate_peak(r, 1) == 63 && gate_fit(r, 1) && gate_pos(r, 1) == 960,
-                        "B fits the maximum before its window", r);
-            expect_that(!gate_open(r, 3), "empty D does not open", r);
-          end
-          9: begin
-            expect_that(gate_maxima(r) == 1 && max_index(r, 0) == 45,
-                        "maxima on the window edges do not count", r);
-            expect_that(gate_peak(r, 0) == 30 && gate_pos(r, 0) == 480,
-                        "A peak on its first sample", r);
-          end
-          10: begin
-            expect_that(gate_crossed(r, 0), "A crosses", r);
-            expect_that(r.beats[2] == 0 && r.beats[3] == 0 && r.beats[4] == 0,
-                        "windows that wrap 16 bits do not open", r);
-          end
-          default: begin
-            expect_that(gate_open(r, 0), "A opens on the doublets", r);
-          end
-        endcase
-      end
-
-      // RF TIES UNDER DECIMATION BY 2
-      echo_settings(start, len, 2, 0);
-      commit_settings();
-      echo_sweep(entries, start, len);
-      if (find_record(1, 11, 0, rec)) begin
-        int first_tie;
-        int second_tie;
-        first_tie  = rf_sample(rec, 20);
-        second_tie = rf_sample(rec, 30);
-        if ((nch & (nch - 1)) == 0 && !(first_tie > 0 && second_tie == -first_tie)) begin
-          npa_log::error($sformatf(
-                         "RF doublets of equal magnitude: output samples %0d and %0d, expected the earlier sample of each, +x and -x",
-                         first_tie,
-                         second_tie
-                         ));
+          expectations++;
         end
-        expectations++;
-      end
 
-      // BURSTS UNDER THE RESET HILBERT FILTER
-      shapes = echoes;
-      echoes.delete();
-      foreach (shapes[k]) begin
-        add_burst(shapes[k].law, shapes[k].centre, shapes[k].amplitude * beam_scale(shapes[k].law),
-                  3.0, 12.0);
+        // BURSTS UNDER THE RESET HILBERT FILTER
+        shapes = echoes;
+        echoes.delete();
+        foreach (shapes[k]) begin
+          level = shapes[k].amplitude * beam_scale(shapes[k].law);
+          add_burst(shapes[k].law, shapes[k].centre, level, 3.0, 12.0);
+        end
+        echo_dither = 0.5;
+        echo_settings(start, len, 1, 1);
+        hilbert_reset_values();
+        write_hilbert();
+        wr(RegFitSpan, 2, 4'hF, 0);
+        commit_settings();
+        rec_duty  = 60;
+        gate_duty = 50;
+        echo_sweep(count, start, len);
       end
-      echo_dither = 0.5;
-      echo_settings(start, len, 1, 1);
-      hilbert_reset_values();
-      write_hilbert();
-      wr(RegFitSpan, 2, 4'hF, 0);
-      commit_settings();
-      rec_duty  = 60;
-      gate_duty = 50;
-      echo_sweep(entries, start, len);
-      echo_end(3 * entries, 46);
+      echo_end(3 * cases, 46);
     endtask
+
+    // Shapes and gates of one edge case on one law.
+    function void edges_case(int index, int law, int len);
+      case (index)
+        // CASE 0: WINDOW FROM SAMPLE 0 ON A PLATEAU THAT BEGINS BEFORE THE RECORD
+        0: begin
+          add_echo(law, EchoTrapezoid, -1.0, 6000.0 / beam_scale(law), 4.0, 5.0);
+          set_gate(law, 0, 0, 24, 3000, 1'b1);
+          set_gate(law, 1, 0, 0, 100, 1'b1);
+          set_gate(law, 2, 0, 65535, 1000, 1'b1);
+          set_gate(law, 3, 5, 10, 100, 1'b0);
+        end
+
+        // CASE 1: WINDOW ENDING AT L-1 ON A RISING EDGE
+        1: begin
+          add_echo(law, EchoTriangle, real'(len + 3), 8000.0 / beam_scale(law), 20.0);
+          set_gate(law, 0, len - 16, 16, 3000, 1'b1);
+          set_gate(law, 1, 0, 100, 3000, 1'b1, 1'b1);
+          set_gate(law, 2, 20, 10, 3000, 1'b1, 1'b1);
+          set_gate(law, 3, len - 1, 1, 3000, 1'b1);
+        end
+
+        // CASE 2: WINDOWS LONGER THAN THE RECORD AND BEYOND IT
+        2: begin
+          add_echo(law, EchoTriangle, 100.0, 7000.0 / beam_scale(law), 6.0);
+          set_gate(law, 0, len - 40, 1000, 2000, 1'b1);
+          set_gate(law, 1, len + 5, 10, 100, 1'b1);
+          set_gate(law, 2, 0, 65535, 2000, 1'b1, 1'b1);
+          set_gate(law, 3, 3, 20, 60000, 1'b1, 1'b1);
+        end
+
+        // CASE 3: GATE A NEVER CROSSES, FOLLOWERS DO NOT OPEN
+        3: begin
+          add_echo(law, EchoTriangle, 60.0, 5000.0 / beam_scale(law), 8.0);
+          set_gate(law, 0, 40, 40, 10000, 1'b1);
+          set_gate(law, 1, 0, 20, 100, 1'b1, 1'b1);
+          set_gate(law, 2, 5, 20, 100, 1'b1, 1'b1);
+          set_gate(law, 3, 0, 65535, 100, 1'b1, 1'b1);
+        end
+
+        // CASE 4: GATE A DISABLED
+        4: begin
+          add_echo(law, EchoTriangle, 50.0, 6000.0 / beam_scale(law), 8.0);
+          set_gate(law, 0, 30, 40, 1000, 1'b0);
+          set_gate(law, 1, 0, 30, 1000, 1'b1, 1'b1);
+          set_gate(law, 2, 30, 40, 1000, 1'b1);
+          set_gate(law, 3, 2, 30, 1000, 1'b1, 1'b1);
+        end
+
+        // CASE 5: SEVEN MAXIMA WITH TIES
+        5: begin
+          real heights[7];
+          heights = '{8000.0, 6000.0, 6000.0, 4000.0, 8000.0, 3000.0, 6000.0};
+          for (int k = 0; k < 7; k++) begin
+            add_echo(law, EchoTriangle, real'(20 + 12 * k), heights[k] / beam_scale(law), 4.0);
+          end
+          set_gate(law, 0, 10, 100, 2500, 1'b1);
+          set_gate(law, 1, 60, 20, 2500, 1'b1);
+          set_gate(law, 2, 0, 16, 2500, 1'b1, 1'b1);
+          set_gate(law, 3, 0, 0, 0, 1'b0);
+        end
+
+        // CASE 6: FLAT TOPS
+        6: begin
+          add_echo(law, EchoTrapezoid, 41.5, 7000.0 / beam_scale(law), 1.5, 4.0);
+          add_echo(law, EchoTrapezoid, 52.5, 5000.0 / beam_scale(law), 0.5, 3.0);
+          set_gate(law, 0, 30, 30, 2000, 1'b1);
+          set_gate(law, 1, 43, 10, 2000, 1'b1);
+          set_gate(law, 2, 52, 2, 2000, 1'b1);
+          set_gate(law, 3, 0, 0, 0, 1'b0);
+        end
+
+        // CASE 7: FOLLOWING GATES WITH START OFFSETS 0 AND ABOVE
+        7: begin
+          add_echo(law, EchoTriangle, 30.0, 8000.0 / beam_scale(law), 10.0);
+          add_echo(law, EchoTriangle, 70.0, 5000.0 / beam_scale(law), 6.0);
+          add_echo(law, EchoTriangle, 100.0, 6000.0 / beam_scale(law), 6.0);
+          set_gate(law, 0, 10, 40, 4200, 1'b1);
+          set_gate(law, 1, 0, 10, 1000, 1'b1, 1'b1);
+          set_gate(law, 2, 40, 40, 1000, 1'b1, 1'b1);
+          set_gate(law, 3, 60, 65535, 1000, 1'b1, 1'b1);
+        end
+
+        // CASE 8: WINDOWS ON FALLING EDGES
+        8: begin
+          add_echo(law, EchoTriangle, -2.0, 8000.0 / beam_scale(law), 14.0);
+          add_echo(law, EchoTriangle, 60.0, 6000.0 / beam_scale(law), 6.0);
+          set_gate(law, 0, 3, 6, 1000, 1'b1);
+          set_gate(law, 1, 63, 10, 1000, 1'b1);
+          set_gate(law, 2, 0, 0, 0, 1'b0);
+          set_gate(law, 3, 0, 0, 1000, 1'b1);
+        end
+
+        // CASE 9: MAXIMA ON THE WINDOW EDGES DO NOT COUNT
+        9: begin
+          add_echo(law, EchoTriangle, 30.0, 8000.0 / beam_scale(law), 5.0);
+          add_echo(law, EchoTriangle, 45.0, 4000.0 / beam_scale(law), 5.0);
+          add_echo(law, EchoTriangle, 60.0, 6000.0 / beam_scale(law), 5.0);
+          set_gate(law, 0, 30, 31, 2000, 1'b1);
+          set_gate(law, 1, 0, 65535, 2000, 1'b1);
+        end
+
+        // CASE 10: WINDOW ENDS PAST 16 BITS
+        10: begin
+          add_echo(law, EchoTriangle, 40.0, 6000.0 / beam_scale(law), 6.0);
+          set_gate(law, 0, 20, 40, 3000, 1'b1);
+          set_gate(law, 1, 65535, 10, 100, 1'b1, 1'b1);
+          set_gate(law, 2, 65530, 100, 100, 1'b1);
+          set_gate(law, 3, 65000, 65535, 100, 1'b1, 1'b1);
+        end
+
+        // CASE 11: DOUBLETS FOR RF TIES UNDER DECIMATION
+        // Equal weights of 512 make the beam sum an exact multiple of the
+        // normalize step, so the two samples of a doublet have equal magnitude.
+        default: begin
+          for (int ch = 0; ch < nch; ch++) laws[law].apod[ch] = 512;
+          add_echo(law, EchoTriangle, 40.0, 6000.0 / beam_scale(law), 1.0);
+          add_echo(law, EchoTriangle, 41.0, -6000.0 / beam_scale(law), 1.0);
+          add_echo(law, EchoTriangle, 60.0, -6000.0 / beam_scale(law), 1.0);
+          add_echo(law, EchoTriangle, 61.0, 6000.0 / beam_scale(law), 1.0);
+          set_gate(law, 0, 30, 40, 3000, 1'b1);
+        end
+      endcase
+    endfunction
+
+    // Expectations of one edge case on its exact shapes.
+    function void edges_check(int index, gate_capture_t r, int len);
+      case (index)
+        0: begin
+          expect_that(gate_crossed(r, 0) && gate_cross(r, 0) == 0, "A crosses on sample 0", r);
+          expect_that(gate_peak(r, 0) == 0, "A peak on sample 0", r);
+          expect_that(gate_fit(r, 0) && gate_pos(r, 0) == 16 * 3 - 8,
+                      "A fit on the plateau end (q = 8)", r);
+          expect_that(gate_maxima(r) == 1 && max_index(r, 0) == 3, "one maximum at 3", r);
+          expect_that(!gate_open(r, 1), "empty B does not open", r);
+          expect_that(gate_open(r, 2) && gate_peak(r, 2) == 0, "C clipped to the record", r);
+          expect_that(r.beats[4] == 0, "disabled D is zero", r);
+        end
+        1: begin
+          expect_that(gate_peak(r, 0) == len - 1, "A peak at L-1", r);
+          expect_that(!gate_fit(r, 0) && gate_pos(r, 0) == 16 * (len - 1), "A without a fit at L-1",
+                      r);
+          expect_that(gate_crossed(r, 0) && gate_maxima(r) == 0, "A crosses, no maxima", r);
+          expect_that(gate_open(r, 1) && gate_peak(r, 1) == len - 1, "B follows to L-1", r);
+          expect_that(!gate_open(r, 2) && r.beats[3] == 0, "C past the record does not open", r);
+          expect_that(gate_crossed(r, 3) && gate_cross(r, 3) == 16 * (len - 1),
+                      "one-sample D crosses on its first sample", r);
+        end
+        2: begin
+          expect_that(gate_open(r, 0) && gate_peak(r, 0) == 100 && gate_pos(r, 0) == 1600,
+                      "A clipped, peak and fit at 100", r);
+          expect_that(!gate_open(r, 1) && r.beats[2] == 0, "B beyond the record is zero", r);
+          expect_that(gate_open(r, 2), "C follows to the end", r);
+          expect_that(gate_open(r, 3) && !gate_crossed(r, 3) && gate_cross(r, 3) == 0,
+                      "D open without a crossing", r);
+        end
+        3: begin
+          expect_that(gate_open(r, 0) && !gate_crossed(r, 0) && gate_cross(r, 0) == 0,
+                      "A open without a crossing", r);
+          expect_that(gate_peak(r, 0) == 60 && gate_fit(r, 0), "A peak and fit at 60", r);
+          expect_that(r.beats[2] == 0 && r.beats[3] == 0 && r.beats[4] == 0,
+                      "followers of an uncrossed A are zero", r);
+        end
+        4: begin
+          expect_that(r.beats[1] == 0 && r.beats[2] == 0 && r.beats[4] == 0,
+                      "disabled A and its followers are zero", r);
+          expect_that(gate_open(r, 2) && gate_crossed(r, 2), "C still works", r);
+        end
+        5: begin
+          expect_that(gate_peak(r, 0) == 20, "A peak on the first of two equal maxima", r);
+          expect_that(gate_maxima(r) == 4, "four of seven maxima kept", r);
+          expect_that(max_amp(r, 0) == max_amp(r, 1), "equal largest maxima", r);
+          expect_that(max_index(r, 0) == 20 && max_index(r, 1) == 68,
+                      "equal largest maxima in index order", r);
+          expect_that(max_amp(r, 1) > max_amp(r, 2), "maxima descending", r);
+          expect_that(max_amp(r, 2) == max_amp(r, 3), "equal second maxima", r);
+          expect_that(max_index(r, 2) == 32 && max_index(r, 3) == 44,
+                      "equal second maxima in index order", r);
+        end
+        6: begin
+          expect_that(gate_peak(r, 0) == 40, "A peak on the first plateau sample", r);
+          expect_that(gate_fit(r, 0) && gate_pos(r, 0) == 16 * 43 - 8,
+                      "A fit on the last plateau sample", r);
+          expect_that(gate_maxima(r) == 2 && max_index(r, 0) == 43 && max_index(r, 1) == 53,
+                      "flat-top maxima on their last samples", r);
+          expect_that(r.beats[7] == 0, "maxima 2 and 3 are zero", r);
+          expect_that(gate_peak(r, 2) == 52 && gate_pos(r, 2) == 16 * 53 - 8,
+                      "C on a two-sample plateau", r);
+        end
+        7: begin
+          expect_that(gate_open(r, 1) && gate_peak(r, 1) == 30, "B follows with offset 0", r);
+          expect_that(gate_open(r, 2) && gate_peak(r, 2) == 100, "C follows with offset 40", r);
+          expect_that(gate_open(r, 3) && gate_peak(r, 3) == 100, "D follows to the end", r);
+        end
+        8: begin
+          expect_that(gate_peak(r, 0) == 3 && !gate_fit(r, 0) && gate_pos(r, 0) == 48,
+                      "A falling from the record start has no fit", r);
+          expect_that(gate_peak(r, 1) == 63 && gate_fit(r, 1) && gate_pos(r, 1) == 960,
+                      "B fits the maximum before its window", r);
+          expect_that(!gate_open(r, 3), "empty D does not open", r);
+        end
+        9: begin
+          expect_that(gate_maxima(r) == 1 && max_index(r, 0) == 45,
+                      "maxima on the window edges do not count", r);
+          expect_that(gate_peak(r, 0) == 30 && gate_pos(r, 0) == 480, "A peak on its first sample",
+                      r);
+        end
+        10: begin
+          expect_that(gate_crossed(r, 0), "A crosses", r);
+          expect_that(r.beats[2] == 0 && r.beats[3] == 0 && r.beats[4] == 0,
+                      "windows that wrap 16 bits do not open", r);
+        end
+        default: begin
+          expect_that(gate_open(r, 0), "A opens on the doublets", r);
+        end
+      endcase
+    endfunction
 
     // DECIMATION AND RECORD LENGTH
     task t_decim_len();
