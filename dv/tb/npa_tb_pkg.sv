@@ -454,8 +454,21 @@ package npa_tb_pkg;
       if (abort) begin
         aborted++;
         outcome[beam*(1<<20)+st.seq] = RecAbort;
-        if (ndata > nexp) begin
+        if (!exp_closing[33]) begin
+          report(beam, cycle, "ABORT of a record that the model completes", 0, 1);
+          bad++;
+        end
+        // Beats dropped at a full FIFO also set TRUNC, and the model has no FIFO.
+        if (trunc ? ndata > nexp : ndata != nexp) begin
           report(beam, cycle, "data beats of an aborted record", nexp, ndata);
+          bad++;
+        end
+        if (!trunc && count != int'(exp_closing[15:0])) begin
+          report(beam, cycle, "COUNT of an aborted record", exp_closing[15:0], count);
+          bad++;
+        end
+        if (closing[35:34] != 2'b00) begin
+          report(beam, cycle, "OVR and CLAMP of an aborted record", 0, closing[35:34]);
           bad++;
         end
       end else if (trunc) begin
