@@ -78,14 +78,15 @@ Measured figures
 ----------------
 
 The figures were measured on the default build (``NCH=64 NBEAM=4
-CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 NLAW=256``) with 40 of the 43 tests
-of ``TB_TESTS`` passing and merged. ``t_reg_races``, ``t_swap_trigger`` and
-``t_weak_echo`` failed in that run and were fixed afterwards, so their data is
-not in the figures. Both totals are above the 90% bar, and 49 of the 53 cover
-properties were reached. A later coverage run of ``t_reg_races`` alone reached
-``counter_clear_and_inc_c``. The three that no run reached
-(``swap_waits_access_c``, ``early_strobe_c`` and ``norm_saturate_c``) are
-listed known issues.
+CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 NLAW=256``) with all 48 tests of
+``TB_TESTS`` passing and merged. Both totals are above the 90% bar, and all 53
+cover properties were reached. Four line points and one branch point were
+never reached: the negative saturation of the FIR output and of the RF output
+after TCG, the branch of the reciprocal table check in the aperture gain (a
+constant function, which never fails), and the line points of the two
+empty-sweep disarms of the sequencer (``npa_seq.sv`` lines 277 and 289).
+Verilator reports both arms of those two branches taken but their line points
+not; we did not find out why. ``t_swap_empty`` checks the disarm at the ports.
 
 =========================== ================= =================
 File                        Lines             Branches
@@ -103,7 +104,7 @@ File                        Lines             Branches
 ``npa_seq_trig.sv``         11/11 (100%)      8/8 (100%)
 ``npa_seq_fetch.sv``        7/7 (100%)        8/8 (100%)
 ``npa_seq_slot.sv``         7/7 (100%)        10/10 (100%)
-``npa_seq.sv``              27/28 (96.4%)     45/46 (97.8%)
+``npa_seq.sv``              29/31 (93.5%)     44/44 (100%)
 ``npa_tx.sv``               9/9 (100%)        8/8 (100%)
 ``npa_chan_lane.sv``        18/18 (100%)      26/26 (100%)
 ``npa_chan.sv``             19/19 (100%)      18/18 (100%)
@@ -124,7 +125,7 @@ File                        Lines             Branches
 ``npa_gate_format.sv``      34/34 (100%)      42/42 (100%)
 ``npa_gate.sv``             10/10 (100%)      8/8 (100%)
 ``npa_top.sv``              12/12 (100%)      none
-**Total**                   625/628 (99.5%)   682/684 (99.7%)
+**Total**                   627/631 (99.4%)   681/682 (99.9%)
 =========================== ================= =================
 
 The package files carry no points.
