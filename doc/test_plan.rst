@@ -234,20 +234,39 @@ Test                  What it does
                       ``IRQ.OVERRUN``, clearing writes and reads of
                       ``CNT_OVERRUN``, each against its event from a few
                       cycles before to a few cycles after the write or read
+``t_event_timing``    for every row of the status event table but
+                      ``CNT_GATE_DROP``, a W1C or RC write with h = e - 1 and
+                      h = e and a read with AR in e - 1 and e around the event
+                      cycle e, and the STATUS timeline of a shot
+``t_swap_empty``      a swap to an active ``SEQ_LEN`` of zero while a trigger
+                      is held for a pending commit, then a swap back to one
+                      entry: the block disarms and the held trigger is dropped
+``t_abort_tail``      ``CMD.ABORT`` acted on in each cycle from a few cycles
+                      before to ``NBEAM`` cycles after the strobe of the last
+                      formed sample, and once in a shot with an overrange bit
+                      and a clamped delay
+``t_cover_corners``   a strobe burst inside a record, an aperture gain past
+                      full scale, a swap over a held response, and bank B
+                      writes stepped across the sweep boundary while a swap
+                      is pending
+``t_cover_swap_read`` bank B reads stepped across the sweep boundary while a
+                      swap is pending
 ===================== =========================================================
 
 The register timing tests name each cycle as the specification does. A write
-is served in cycle h, the cycle of its later AW or W handshake, and a read in
-cycle a of its AR handshake. An overrange bit is taken as an event of the
-strobe's cycle, and a lost trigger as an event of cycle r + 3 for ``trig_i``
-first high in cycle r. The model gets every write, read and strobe with its
-cycle. A commit on an idle block is given to the model as cycle h + 2, and
+is placed by cycle h, the cycle of its later AW or W handshake, and a read by
+cycle a of its AR handshake. An overrange bit is caused by its strobe, and a
+lost trigger by cycle r + 3 for ``trig_i`` first high in cycle r. Both count
+one cycle after their cause, as the status event table of the specification
+gives. The model gets every write, read and strobe
+with its cycle. A commit on an idle block is given to the model as cycle h + 2, and
 ``t_reg_timing`` checks that ``irq_o`` rises in cycle h + 3.
 
 A record whose data beats have stopped for a ``CMD.ABORT`` or the watchdog is
-compared on its framing only. We read "records of the shot that have started"
-as the records whose first roll sample (n = -R) has been formed, so a shot
-stopped before that gives no beat at all.
+compared on its beat count, COUNT and flags, not on the content of its data
+beats. We read "records of the shot that have started" as the records whose
+first roll sample (n = -R) has been formed, so a shot stopped before that
+gives no beat at all.
 
 Coverage of the specification
 -----------------------------
