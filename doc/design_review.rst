@@ -231,6 +231,16 @@ position), not with the project's model.
        the reciprocal when the law's NORM bit is set.
      - model-test (beam sample against the apodized sum with NORM set),
        t_aperture_gain
+   * - DR15
+     - high
+     - A trigger held at the sweep boundary for a pending commit, followed by
+       a swap to an active SEQ_LEN of zero: the held trigger fired a shot from
+       a sequence table no longer in use, with whatever entry its RAM last
+       gave (found in a review of the RTL before release).
+     - The holding state of the sequencer drops the trigger and disarms when
+       the active SEQ_LEN is zero, as the idle state already did. The
+       specification states the rule.
+     - t_swap_empty, the law memory assertion seq_owned_a
 
 The reviewer also worked through and found sound: R = 63 and START_MIN = 63 at
 the default build, T_PRF_MIN of 860 cycles for S = 63 and L = 64, gate posting
