@@ -38,7 +38,10 @@ PNR_REFERENCE = gatesyn ref --top $(1) -f $(2) $(4) \
 # The checker refuses inputs in its working folder and paths through links, so
 # real copies go to in/ below the folder, where the check runs. Only exit code
 # 0 is a proof. Synthesis takes rst_ni low at power-up and folds registers
-# that reset to constants, so the job names that reset.
+# that reset to constants, so the job names that reset. An x of the reference
+# is a value that the RTL leaves open (a case without a matching item, a read
+# past the end of an array), which synthesis may build as any value, so the
+# job takes it as any value that serves.
 PNR_EQUIV = rm -rf $(1)/in && mkdir -p $(1)/in \
   && cp $(3) $(1)/in/ref.v && cp $(3).boxes $(1)/in/ref.v.boxes \
   && cp $(4) $(1)/in/net.v && cp -r $(5) $(1)/in/stages \
@@ -50,7 +53,7 @@ PNR_EQUIV = rm -rf $(1)/in && mkdir -p $(1)/in \
     "verilog_design2_top: '$(2)'" \
     "liberty_files: [$(PNR_EQUIV_LIBS)]" \
     "mode: replace" \
-    "golden_x: free" \
+    "golden_x: dont_care" \
     "coarse_cells: true" \
     "clock: ['clk_i']" \
     "reset: {rst_ni: 0}" \
@@ -59,6 +62,29 @@ PNR_EQUIV = rm -rf $(1)/in && mkdir -p $(1)/in \
     "report_json: 'report.json'" \
     "log_file: 'eqcheck.log'" \
     "budget_wall_s: $(6)" \
+    > $(1)/job.yaml \
+  && cd $(1) && eqcheck --config job.yaml
+
+# $(call PNR_EQUIV_PAIRED,folder,top,golden netlist,netlist,time limit in s)
+# Two netlists of one layout, register by register from power-up. A register
+# may hold the complement of its partner, and the clocks and clears of both
+# must come through buffers, inverters and the reset synchronizer alone.
+PNR_EQUIV_PAIRED = rm -rf $(1)/in && mkdir -p $(1)/in \
+  && cp $(3) $(1)/in/golden.v && cp $(4) $(1)/in/net.v \
+  && printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/golden.v']" \
+    "  - ['in/net.v']" \
+    "verilog_design1_top: '$(2)'" \
+    "verilog_design2_top: '$(2)'" \
+    "liberty_files: [$(PNR_EQUIV_LIBS)]" \
+    "registers: paired" \
+    "polarity: either" \
+    "controls: plain" \
+    "clock: ['clk_i']" \
+    "report_json: 'report.json'" \
+    "log_file: 'eqcheck.log'" \
+    "budget_wall_s: $(5)" \
     > $(1)/job.yaml \
   && cd $(1) && eqcheck --config job.yaml
 
