@@ -13,6 +13,13 @@ PNR_PARAMS_sum  := NCH=64
 PNR_TOP_post    := npa_post
 PNR_PARAMS_post := NBEAM=4 CLK_PER_SAMPLE=4
 
+# Registers whose outputs drive the clears of the others. The equivalence check
+# wants them to store the same value as in the RTL, while an ASAP7 flip-flop
+# stores the complement. They are rewritten in a copy of the routed netlist,
+# which is proved equal to the RTL and, register by register, to the routed
+# netlist.
+PNR_SYNC_top    := u_reset_sync.meta_q u_reset_sync.sync_q
+
 PNR_CONFIG     := syn/pnr/config.mk
 PNR_SDC        := syn/pnr/layout.sdc
 PNR_FLOW_FILES := $(PNR_CONFIG) $(PNR_SDC) $(wildcard syn/pnr/*.tcl)
@@ -26,6 +33,11 @@ PNR_EQUIV_TIME_LIMIT ?= 3600
 
 pnr: pnr-check pnr-equiv gls
 	@cat $(foreach layout,$(PNR_LAYOUTS),$(PNR_ROOT)/$(layout)/check.txt)
+
+# $(call PNR_ROUTED,layout) and $(call PNR_PROVED,layout), the routed netlist
+# and the netlist that is proved against the RTL
+PNR_ROUTED = $(abspath $(PNR_ROOT)/$(1)/flow/results/asap7/$(1)/base/6_final.v)
+PNR_PROVED = $(if $(PNR_SYNC_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/sync_true.v),$(call PNR_ROUTED,$(1)))
 
 # $(call PNR_RULES,layout)
 define PNR_RULES
@@ -58,10 +70,19 @@ $(PNR_ROOT)/$(1)/equiv/reference.v: $(RTL_F) $$(PNR_RTL) syn/pnr/pnr.mk
 	  > $$(@D)/reference.log 2>&1 || { tail -n 20 $$(@D)/reference.log; rm -f $$@; exit 1; }
 
 pnr-equiv-$(1): $(PNR_ROOT)/$(1)/flow.done $(PNR_ROOT)/$(1)/equiv/reference.v
-	( $$(call PNR_EQUIV,$(PNR_ROOT)/$(1)/equiv,$(PNR_TOP_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/reference.v),$(abspath $(PNR_ROOT)/$(1)/flow/results/asap7/$(1)/base/6_final.v),$(abspath $(PNR_ROOT)/$(1)/synth/stages),$(PNR_EQUIV_TIME_LIMIT)) ) \
+ifneq ($(PNR_SYNC_$(1)),)
+	python3 syn/pnr/sync_polarity.py $(call PNR_ROUTED,$(1)) $(PNR_ROOT)/$(1)/equiv/sync_true.v $(PNR_SYNC_$(1))
+endif
+	( $$(call PNR_EQUIV,$(PNR_ROOT)/$(1)/equiv,$(PNR_TOP_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/reference.v),$(call PNR_PROVED,$(1)),$(abspath $(PNR_ROOT)/$(1)/synth/stages),$(PNR_EQUIV_TIME_LIMIT)) ) \
 	  > $(PNR_ROOT)/$(1)/equiv/run.log 2>&1 \
-	  && echo "$(1): routed netlist equal to the RTL" \
 	  || { tail -n 20 $(PNR_ROOT)/$(1)/equiv/run.log; echo "$(1): equivalence not proved"; exit 1; }
+ifneq ($(PNR_SYNC_$(1)),)
+	mkdir -p $(PNR_ROOT)/$(1)/equiv/paired
+	( $$(call PNR_EQUIV_PAIRED,$(PNR_ROOT)/$(1)/equiv/paired,$(PNR_TOP_$(1)),$(call PNR_PROVED,$(1)),$(call PNR_ROUTED,$(1)),$(PNR_EQUIV_TIME_LIMIT)) ) \
+	  > $(PNR_ROOT)/$(1)/equiv/paired/run.log 2>&1 \
+	  || { tail -n 20 $(PNR_ROOT)/$(1)/equiv/paired/run.log; echo "$(1): equivalence not proved"; exit 1; }
+endif
+	@echo "$(1): routed netlist equal to the RTL"
 
 pnr-synth: $(PNR_ROOT)/$(1)/synth/$(PNR_TOP_$(1)).v
 pnr-layout: $(PNR_ROOT)/$(1)/flow.done
