@@ -197,9 +197,12 @@ Known issues
 
 - The unbuffered slack is negative in the post filters, the aperture gain,
   the interpolator and the output FIFO (table above). Layout has to buffer those
-  nets. If the routed block misses there, the next step is a local register
-  copy of the active coefficients in each of those units, which does not
-  change their latency because the coefficients change only at a commit.
+  nets. We tried registered copies of the FIR and Hilbert coefficients and of
+  the TCG table at the head of ``npa_post``, which change nothing a test can
+  see because the coefficients change only at a commit. The whole-netlist
+  estimate then missed the clock by 36 ps at the 97% aim, from a copy into a
+  Hilbert product, and the layout of ``npa_post`` got worse (see
+  ``layout.rst``), so the RTL does not have them.
 - The DC estimate update was the latest path before the 97% aim. Its shift
   select reaches all 64 lanes through a buffer tree of about
   250 ps. Each lane could register its own copy of the select from
