@@ -104,45 +104,103 @@ on a missing file or section, a line it cannot read, or any of these:
 - a negative setup or hold slack, in any path group (recovery and removal
   included), at WC or BC.
 
-The equivalence check runs on the netlist that layout writes after routing,
-with the synthesis stages as hints, and passes only on a proof.
+The equivalence checks of the next section pass only on a proof. A check that
+ends without an answer within ``PNR_EQUIV_TIME_LIMIT`` (3,600 s) fails.
+
+Equivalence
+-----------
+
+Each routed netlist (``6_final.v``) is proved equal to its RTL, with the
+synthesis stages as hints. The proof starts with ``rst_ni`` held low for three
+clock cycles. From then on, every power-up state of the netlist must act as
+some power-up state of the RTL, at every output and at every pin of the RAM
+macros.
+
+- Registers need not pair one to one, because synthesis removes registers that
+  nothing reads or that hold a constant from reset on, and merges equal ones.
+  In the reduced block synthesis removes 4,973 unread and 868 constant
+  register bits and merges 706 into others, of 52,480.
+- An x of the RTL may take any value. The RTL gives x only where it leaves a
+  value open: a case statement that no item matches, and a read past the end
+  of an array whose index is wider than the array (the per-beam arrays of the
+  delay generator at ``NBEAM`` 1, and the row select of a RAM built from one
+  row of macros). What the netlist does at these points is not checked.
+
+The reduced block is proved in two steps. Its clears come from the reset
+synchronizer (``u_reset_sync``), and the check accepts a register that drives
+clears only if it stores the same value as its RTL register. Every ASAP7
+flip-flop stores the complement of its D input, so the two synchronizer
+flip-flops have no such partner. The check of the routed netlist against the
+RTL then falls back to a search without the synthesis stages, which gave no
+answer within 3,600 s. We therefore prove a copy of the netlist in between:
+
+- ``syn/pnr/sync_polarity.py`` writes ``sync_true.v``, the routed netlist in
+  which the registers listed in ``PNR_SYNC_top`` store their true value. Each
+  gets an inverter before D and one after QN, and its clear and preset pins
+  trade places.
+- ``sync_true.v`` is proved equal to the RTL as described above.
+- The routed netlist is proved equal to ``sync_true.v`` register by register
+  from any power-up state. A register may hold the complement of its partner,
+  and both netlists must take their clock and clears through buffers,
+  inverters and the synchronizer alone.
+
+The second proof pairs every register and keeps every output and macro pin
+equal from power-up, so the first proof holds for the routed netlist too. The
+units take their clears from ``rst_ni`` and are proved in one step. The results
+of each step stay in ``equiv/`` (and ``equiv/paired/`` for the second step of
+``top``) below the layout's folder.
 
 Results
 -------
 
-The figures below are of the RTL with the Hilbert, fit-span, growth-start and
-aperture-gain changes, laid out with the settings above, by ``make pnr``.
+The figures below are of the RTL of this tree, laid out with the settings
+above, by ``make pnr``, except where a bullet says otherwise.
 
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 Layout   Cells        Macros    Open     Router     Setup, WC   Hold, WC    Setup, BC   Hold, BC
          (synthesis)            nets     DRC        (ps)        (ps)        (ps)        (ps)
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
-top      255,311      184       0        0          +236.4      +43.7       +1,247.2    +13.9
+top      256,109      184       0        0          +177.8      +29.0       +1,229.9    +12.5
 dgen     243,425      0         0        0          +168.8      +59.8       +1,200.1    +22.3
 sum      163,469      0         0        0          +228.8      +42.5       +1,215.4    +13.8
-post     133,754      64        0        0          +12.8       +38.1       +1,127.5    +13.8
+post     135,029      64        0        0          **-8.1**    +43.5       +1,116.6    +16.9
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 
-- Every layout routes every net with no router DRC violation and meets setup
-  and hold at both corners, and ``check_layout.py`` passes on each.
-- The worst setup path of ``post`` ends at the TCG gain register
-  (``u_tcg.gain_q``), and its worst hold path at BC is on the FIR delay line.
-  The worst hold path of ``top`` at BC ends at a data pin of a delay RAM
-  macro.
-- ``dgen`` and ``sum`` were laid out from the RTL before the 1R1W RAM wrapper
-  dropped ``fakeregfile_128x64``. Neither unit instantiates that wrapper, so
-  their netlists do not change with it. ``top`` and ``post`` were laid out from
-  the RTL of this tree. On 8 shared cores ``top`` took about 12 minutes and the
-  units 6 to 13 minutes each.
-- The equivalence check proved the routed netlists of ``dgen``, ``sum`` and
-  ``post`` equal to their RTL, in 2 to 5 minutes each, starting from
-  ``rst_ni`` low for three cycles. On ``top`` it gave no answer: after its
-  3,600 s budget it reported 6,662 registers without a partner and ended
-  inconclusive (exit 2), so the routed netlist of the reduced block is not
-  proved equal to its RTL.
-- ``make gls`` passes on the default build (782,342 cells, 538 macros). The
-  netlist runs 32,475 cycles in about five minutes, and ``make gls-rtl`` passes
-  on the same test. Both stream ``tlast`` outputs are known from the end of
+- Every layout routes every net with no router DRC violation. ``top``,
+  ``dgen`` and ``sum`` meet setup and hold at both corners and pass
+  ``check_layout.py``.
+- ``post`` misses setup at WC by 8.1 ps, and ``check_layout.py`` fails it. The
+  path runs from the Hilbert coefficient input ``hilbert_i``, which carries
+  the input delay of a fifth of the period, into a Hilbert product
+  (``u_hilbert.term_q[8][37]``). In the block that input comes from the
+  shadow registers. Before the aperture-gain product was split and the
+  sequencer fix, the same unit met setup by 12.8 ps. Two further attempts
+  registered the coefficients at the head of ``npa_post``: with the Hilbert
+  coefficients and the TCG table copied it missed by 69.8 ps, on a FIR
+  product fed from its port, and with the FIR coefficients copied as well by
+  129.9 ps, inside the TCG gain multiply. The layout of this unit moves by
+  more than 100 ps between small changes, so we kept the RTL without the
+  copies, which gives the best figure. This is a listed miss.
+- The worst hold path of ``top`` at BC ends at a data pin of a delay RAM
+  macro, and that of ``post`` at BC is on the FIR delay line.
+- ``dgen`` and ``sum`` were laid out before the RAM wrapper dropped
+  ``fakeregfile_128x64`` and before the changes of the sequencer and the
+  aperture gain. Neither unit contains a changed module, so their netlists
+  stand. On 8 shared cores ``top`` took about 10 minutes and the units 6 to 13
+  minutes each.
+- The routed netlist of ``post`` is proved equal to its RTL in one step
+  (``golden_x: dont_care``), in about 4 minutes. Those of ``dgen`` and ``sum``
+  were proved earlier, in one step with every value of an x required to agree.
+  Their references hold no x, so the claim is the same.
+- The routed netlist of ``top`` is proved equal to its RTL in the two steps
+  above: ``sync_true.v`` against the RTL in about 12 minutes, and the routed
+  netlist against ``sync_true.v``, register by register, in 26 s, on 8 shared
+  cores. The same job against the routed netlist itself gave no answer after
+  3,600 s on an earlier netlist, and against ``sync_true.v`` with every value
+  of an x required none after 2,400 s.
+- ``make gls`` passes on the default build (783,062 cells, 538 macros). The
+  netlist runs 32,475 cycles in about five minutes. ``make gls-rtl`` passed
+  on the same test before the sequencer and aperture-gain changes. Both stream ``tlast`` outputs are known from the end of
   reset on.
 
 RAM macro pin access
