@@ -8,6 +8,10 @@ one AXI4-Stream master and a gate result on another. Firmware drives the block
 over AXI4-Lite. The reference flow is ASAP7 at 384 MHz, four clocks per
 96 MSPS sample.
 
+This is release 1.0. Two figures are missed and listed under Known issues:
+the time of flight at the default build, and the setup slack of the
+`npa_post` unit layout by 8.1 ps, on which `make pnr` fails that unit's check.
+
 ```
               +----------+   laws, settings, sweep   +-----------+
  AXI4-Lite -->| npa_regs |-------------------------->|  npa_seq  |<-- trig_i
@@ -116,13 +120,13 @@ NLAW 256) unless the row says otherwise.
 | Sweep of 256 laws, four beams of 64 channels, two sweeps | no sample lost at T_PRF_MIN | 512 shots at 860 cycles, no loss or overrun | `make test` (t_throughput) |
 | Gate result posted after the record's last sample, fit span 8 | 256 cycles | 164 cycles worst | `make test` (t_gate_latency) |
 | Output stall without data loss | 2,048 cycles | none lost | `make test` (t_stall) |
-| Line and branch coverage of `rtl/` | 90% | 99.5% lines, 99.7% branches, 50 of 53 cover points | `make coverage` |
-| Formal proofs (FIFO order, register port, streams, shot timing, record framing through the echo processing) | proved or bounded, stated depth | 4 full proofs, 7 bounded at depths 28 to 128, 5 reach tasks | `make formal` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 20 killed, 8 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
-| Synthesis at 384 MHz, slow corner | no negative slack | +15.4 ps by the synthesis layout estimate, 782,342 cells, 153,332 flops, 538 macros | `make synth` |
-| Delay RAM macros at DLY_DEPTH 512 | no delay RAM in flops | 128 macros, two per lane, +4.0 ps | `make synth DLY_DEPTH=512` |
-| Layout of the reduced block (NCH 16, NBEAM 1, DLY_DEPTH 256, NLAW 32), `npa_post` (NBEAM 4), `npa_dgen` (NCH 64, NBEAM 4) and `npa_sum` (NCH 64) at 2,600 ps | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all four met; worst +12.8 ps setup (`npa_post`, WC) and +13.8 ps hold (BC) | `make pnr` |
-| Routed netlists equal to their RTL | proved | `npa_post`, `npa_dgen` and `npa_sum` proved; the reduced block not decided | `make pnr` (pnr-equiv) |
+| Line and branch coverage of `rtl/` | 90% | 99.4% lines, 99.9% branches, 53 of 53 cover points | `make coverage` |
+| Formal proofs (FIFO order, register port, streams, shot timing, record framing through the echo processing, gate descriptor queue) | proved or bounded, stated depth | 6 full proofs, 7 bounded at depths 28 to 128, 8 reach tasks | `make formal` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 20 killed, 10 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
+| Synthesis at 384 MHz, slow corner | no negative slack | +72.6 ps by the synthesis layout estimate (built for 97% of the period), 783,062 cells, 153,357 flops, 538 macros | `make synth` |
+| Delay RAM macros at DLY_DEPTH 512 | no delay RAM in flops | 128 macros, two per lane, +85.5 ps | `make synth DLY_DEPTH=512` |
+| Layout of the reduced block (NCH 16, NBEAM 1, DLY_DEPTH 256, NLAW 32), `npa_post` (NBEAM 4), `npa_dgen` (NCH 64, NBEAM 4) and `npa_sum` (NCH 64) at 2,600 ps | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed and no DRC violation in all four; the reduced block, `npa_dgen` and `npa_sum` meet timing (worst +168.8 ps setup, +12.5 ps hold); `npa_post` misses setup at WC by 8.1 ps, missed | `make pnr` |
+| Routed netlists equal to their RTL | proved | all four proved; the reduced block through a copy whose reset synchronizer flip-flops store their true value | `make pnr` (pnr-equiv) |
 | Synthesized netlist of the default build, from X through reset and one shot | passes, control outputs known | passes | `make gls` |
 
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst`, `doc/formal.rst`
@@ -132,6 +136,8 @@ and `doc/harness.rst` hold the details.
 
 Checks that fail and are kept, missed targets and open weaknesses. The
 machine-readable list that the test targets consult is `dv/known_issues.tsv`.
+No test fails at the builds that CI runs, and we know of no data corruption or
+hang.
 
 - The gate A time-of-flight target is missed at the default build after two
   attempts: 48 of 54 point reflectors (88.9%). Four points 0.24 to 0.30 mm
@@ -143,40 +149,44 @@ machine-readable list that the test targets consult is `dv/known_issues.tsv`.
   (52 of 54).
 - The time-of-flight figure falls with the echo level: 4 of 6 at -30 dB and
   2 of 6 at -40 dB at the default build, and 2 of 6 at -20 dB in the
-  16-channel corner. `t_weak_echo` lands 0.108 to 0.151 sample from its echo
-  centre depending on the noise draw, against a limit of 0.125, so the test
-  passes on its fixed seed but sits near its limit.
+  16-channel corner.
+- The three-point fit is biased where its span is wide against the echo. On
+  the sigma-4 envelope of `t_weak_echo` the reset span of 4 lands up to
+  0.128 sample from the echo centre before any noise (11 seeds, 88 echoes:
+  mean 0.052, 95th percentile 0.097). The test now sets a span of 2, as the
+  specification advises firmware to do for such echoes.
 - The fit span resets to 4, which is too short at 192 and 128 MSPS, where an
   echo spans twice as many samples. Firmware sets 8 there (the scenes do).
 - Eight knots per law fitted by `model/laws.py` over a 16,384-sample record
   leave a worst aperture-weighted delay error of 0.157 sample at F-number 1
   (0.112 at 2, 0.086 at 3).
-- Two mutants are waived: m01 and m19 change a reset value that no output
-  shows, and their equivalence proofs do not finish within the limit.
-- `t_cover_corners` fails at every build and is listed. It expects a pending
-  swap to wait until a held BREADY or RREADY takes the response of a law
-  access, while the specification has the swap wait only until the response
-  is presented, so the test must follow the specification. Its other parts, a
-  strobe burst inside a record and an aperture gain past full scale, pass, but
-  a listed failing test adds no coverage data, so `early_strobe_c` and
-  `norm_saturate_c` count as unreached. `swap_waits_access_c` is reached by no
-  test, because the swap waits only a few cycles for a presented response.
-- `t_reg_races` fails in Verilator at the NCH 24 corner, where the shot's echo
-  stays below the gate A threshold and the test's own activity check fails.
-  Its records and gate results match the model, and the simulator passes.
 - CI runs the whole of `make test` at the default build and the 16-channel
   corner only. The other corners (NCH 24 with NBEAM 2, CLK_PER_SAMPLE 2,
   ADC_W 10, DLY_DEPTH 256 and NLAW 32; ADC_W 16 with DLY_DEPTH 4096; NCH 128
   with NBEAM 8 and CLK_PER_SAMPLE 8) run lint and the top-level suite, the last
   in the simulator only, because its Verilator build and run take about
-  24 minutes. Their scenes and unit testbenches are not run. At NLAW 32 with
-  NBEAM 8, which CI does not build, `t_knots`, `t_taper` and `t_errors` stop
-  because their laws do not fit a 16-law bank.
-- Before buffering, synthesis reports up to -596 ps, on the output FIFO's tag
-  register that fans out to 64 macros, and up to -311 ps on coefficient
-  registers. The estimate with layout buffers meets the clock by 15.4 ps. The
-  latest path is the DC estimate update, where one shift select fans out to
-  every channel lane.
+  24 minutes. Their scenes and unit testbenches are not run. NLAW 32 with
+  NBEAM 8 is not built by CI. There the tests that stopped on a 16-law bank
+  (`t_knots`, `t_errors`, `t_decim_len`, `t_hilbert`, `t_fir_bandpass`,
+  `t_fit_span`, `t_gates_edges`) now fit it and pass in the simulator, but the
+  whole suite was last run there before those changes.
+- Synthesis builds the whole block for 97% of the period, because with the
+  aim at the full period its verdict swung between +15 ps and -120 ps across
+  small RTL changes. The latest paths are single adder levels of the FIR and
+  the Hilbert FIR. Before buffering, synthesis reports up to -351 ps, on the
+  output FIFO's tag register that fans out to 64 macros, and about -300 ps on
+  coefficient registers; layout buffers those nets.
+- The layout of `npa_post` at its default widths misses setup at WC by
+  8.1 ps, from the Hilbert coefficient input into a Hilbert product, after
+  three attempts in this release (the others, with the coefficients
+  registered at the head of the unit, missed by 69.8 and 129.9 ps elsewhere in
+  the unit). The reduced block, which contains `npa_post` at NBEAM 1, meets
+  timing with +177.8 ps. `doc/layout.rst` has the attempts.
+- The equivalence checks take an x of the RTL as a value left open. The RTL
+  gives x only where a case matches no item or a read can pass the end of an
+  array that no operation reaches (`rtl/lib/npa_fifo.sv` at a depth that is
+  not a power of two, `rtl/lib/npa_ram_1rw.sv` with one row of macros, and
+  per-beam arrays at NBEAM 1). What a netlist does there is not checked.
 - The output FIFO uses 64 register-file macros. The one-port macro with a
   staging buffer that the plan allows was not built. The RAM wrapper does not
   use fakeregfile_128x64, whose pins the router cannot reach cleanly, so RAMs
@@ -186,8 +196,19 @@ machine-readable list that the test targets consult is `dv/known_issues.tsv`.
   grew to 16 coefficients.
 - With NBEAM 1, a strobe that comes too early puts one beam's slots on
   consecutive cycles, which the two-cycle accumulate of the delay generator
-  does not support. The content of such a record is not specified.
+  does not support. The specification leaves the content of such a record
+  open (ERR.STROBE is set and framing is kept).
+- `ARREADY` depends on `AWVALID` and `WVALID` within the cycle, so that a
+  write is served ahead of a read that waits with it. AXI4-Lite allows this
+  and the specification states it, but an integrator sees a path from input
+  to output ports.
+- ERR.TX_CUT counts two cycles after the fire strobe and CNT_SHOTS one cycle
+  after it, and STATUS.POSITION moves four cycles after the accepted trigger.
+  The specification states these cycles. `t_event_timing` does not check
+  `CNT_GATE_DROP`, whose cycle the specification gives only relative to the
+  gate FIFO write.
 - The formal proofs of the register port, the streams, the shot timing and
   record framing are bounded, on models with the datapath replaced by free
   outputs and, for the record framing, a two-entry output FIFO. The gate
-  descriptor queue is checked in simulation only.
+  descriptor queue is proved for records of up to 16 samples and at the
+  result buffers, not at the gate stream.
