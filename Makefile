@@ -1,3 +1,10 @@
+# BLOCK picks the beamformer (npa_top) or the TFM engine (npa_tfm_top).
+BLOCK ?= beamformer
+
+ifeq ($(BLOCK),tfm)
+include tfm.mk
+else ifeq ($(BLOCK),beamformer)
+
 NCH            ?= 64
 NBEAM          ?= 4
 CLK_PER_SAMPLE ?= 4
@@ -78,3 +85,7 @@ synth: | $(BUILD_DIR)
 
 clean:
 	rm -rf build
+
+else
+$(error BLOCK must be beamformer or tfm)
+endif
