@@ -9,6 +9,8 @@ rtl/lib/npa_reset_sync.sv
 rtl/npa_chan_trim.sv
 rtl/npa_isqrt.sv
 rtl/npa_adder_tree.sv
+rtl/tfm/npa_tfm_regs_axi.sv
+rtl/tfm/npa_tfm_regs_table.sv
 rtl/tfm/npa_tfm_regs.sv
 rtl/tfm/npa_tfm_seq.sv
 rtl/tfm/npa_tfm_capture.sv
