@@ -249,3 +249,78 @@ and the record tails with the longer chain, T_DRAIN, both FIFOs against a
 sum and a one-element aperture come out right) and the growth start. Left open
 by the review: the near-surface skew from the focusing curvature, up to half a
 sample at 10 mm with 16 elements at 192 MSPS.
+
+Review of the TFM engine plan
+-----------------------------
+
+The TFM engine's plan was given, with the requirements and the beamformer's
+plan for its conventions, to one reviewer who had no part in it. The reviewer
+worked concrete frames through it and recomputed the budgets by hand and with
+small NumPy checks. The specification in ``tfm_interface.rst`` holds the
+fixes. Tests are named as in ``tfm_test_plan.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - TF1
+     - medium-high
+     - One transmit on a 256 x 256 grid with the stream stalled from the
+       start fills the 512-beat FIFO, then firmware aborts. Dropping the frame
+       would withdraw TVALID from an offered beat or leave 512 beats without
+       TLAST, which the sink joins to the next frame. With one beat gone and
+       the FIFO full again, no entry is left for a closing beat.
+     - The outcome depends on whether any beat of the frame has been written
+       into the FIFO. If one has, the pixels in flight are discarded and a
+       closing beat (TLAST, TRUNCATED) from a slot outside the FIFO follows
+       the queued beats. If none has, the frame is dropped and counted.
+     - t_tfm_abort_full (FIFO full, before and after the first beat leaves),
+       t_tfm_abort_drop, stream framing checked beat by beat
+   * - TF2
+     - medium-high
+     - On a 32 x 32 grid at NCH 64 with M = 2 every row needs a prefill of
+       127 entries, so processing takes about 2,500 cycles rather than
+       NX x NZ = 1,024. A timer set from NX x NZ fires early and every other
+       trigger is lost. At NCH 128 with M = 4 the prefill of 509 entries is
+       longer than any row.
+     - Rows follow without a gap only when NX >= M(NCH - 1) + 1. The
+       specification gives the row period of the schedule as built, and the
+       shot period and throughput formulas use NZ times that period.
+     - t_tfm_period_narrow, t_tfm_period_wide (shortest shot period, no
+       overrun)
+   * - TF3
+     - medium
+     - L = 65 leaves sample 64 in the packing register, never written, yet a
+       pair at p = 63.5 reads it as valid and gets an old row or X.
+     - L must be a multiple of 4, and a commit with any other L is refused.
+     - t_tfm_commit_check, t_tfm_read_edge (p = L - 1.5 with phase 8 reads the
+       last written sample)
+   * - TF4
+     - medium
+     - 64 receive lanes x 64 transmits x 32,767 is 134,213,632, which needs
+       28 signed bits. A 27-bit image word wraps the brightest pixel of a
+       coherent full-scale reflector.
+     - Each image component is 16 + 2 log2(NCH) bits, 28 at NCH 64, in
+       224-bit memory rows.
+     - t_tfm_full_scale (NCH 64, 64 transmits, every weight at its largest,
+       against the model)
+   * - TF5
+     - medium
+     - Strobes stop after a trigger is accepted and before the fire strobe.
+       A watchdog that covers only capture lets the shot wait for ever, and
+       every later trigger is lost.
+     - The watchdog runs from the accepted trigger to the end of capture,
+       covering setup, the wait for the fire strobe and capture.
+     - t_tfm_wdog (strobes stopped in setup, in the fire wait and in capture)
+
+The reviewer also worked through and found sound: the shot time and the frame
+target, the gap-free default grid, the A-scan and image memory sizes and their
+macro fit, one access per bank per cycle, the read-modify-write schedule, the
+multiplier count, the delay error bound, the loss of linear interpolation, the
+Hilbert band at 192 MSPS, the stage fits of the recurrences and square roots,
+and the credit gate under an output stall.
