@@ -40,20 +40,21 @@ Port                    Dir    Width                  Description
 ``clk_i``               in     1                      core clock, 384 MHz in the reference flow
 ``rst_ni``              in     1                      asynchronous reset, active low
 ``adc_strobe_i``        in     1                      one sample of every channel this cycle
-``adc_data_i``          in     ``NCH`` x ``ADC_W``    two's complement samples, channel i at
+``adc_data_i``          in     ``NCH`` x ``ADC_W``    two's complement samples, packed
+                                                      ``[NCH-1:0][ADC_W-1:0]``, channel i at
                                                       ``[i*ADC_W +: ADC_W]``
 ``adc_ovr_i``           in     ``NCH``                overrange bit per channel, with the strobe
 ``fire_o``              out    ``NCH``                pulser fire strobes, active high
 ``trig_i``              in     1                      external trigger, asynchronous, rising edge
 ``trig_o``              out    1                      trigger out, high for 16 cycles per shot
-``s_axil_*``            in/out AXI4-Lite, 12-bit      register slave, 32-bit data, no PROT
-                               address
-``m_img_tdata``         out    64                     four 16-bit pixels
-``m_img_tuser``         out    4                      0 FRAME_START, 1 ROW_START, 2 OVERRANGE,
+``s_axil_*``            in/out AXI4-Lite, 12-bit      register slave, 32-bit data, no PROT, named
+                               address                as at the beamformer (``s_axil_awaddr_i``)
+``m_img_tdata_o``       out    64                     four 16-bit pixels
+``m_img_tuser_o``       out    4                      0 FRAME_START, 1 ROW_START, 2 OVERRANGE,
                                                       3 TRUNCATED
-``m_img_tlast``         out    1                      last beat of a frame
-``m_img_tvalid``        out    1
-``m_img_tready``        in     1
+``m_img_tlast_o``       out    1                      last beat of a frame
+``m_img_tvalid_o``      out    1
+``m_img_tready_i``      in     1
 ``irq_o``               out    1                      level interrupt
 ======================= ====== ====================== ============================================
 
@@ -63,8 +64,8 @@ Reset
 There is one clock domain. ``rst_ni`` is asserted asynchronously and released
 through a two-flop synchronizer, so the internal reset ends on the second
 rising edge of ``clk_i`` after ``rst_ni`` rises. While the internal reset is
-asserted, no port accepts a transfer: ``s_axil_awready``, ``s_axil_wready``,
-``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, ``m_img_tvalid``,
+asserted, no port accepts a transfer: ``s_axil_awready_o``, ``s_axil_wready_o``,
+``s_axil_arready_o``, ``s_axil_bvalid_o``, ``s_axil_rvalid_o``, ``m_img_tvalid_o``,
 ``fire_o``, ``trig_o`` and ``irq_o`` are low, and ADC strobes and trigger edges
 are ignored.
 
@@ -322,7 +323,7 @@ arm with a ``TX_COUNT`` of zero                  refused, ERR.ARM_REFUSED
 ``CMD.DISARM`` in mid-frame                      the frame finishes, then the engine is idle
 unmapped address, or partial ``wstrb`` on a      SLVERR, no side effect, read data 0
 table
-reset in mid-traffic                             ``m_img_tvalid`` low at once, FIFO empty, disarmed
+reset in mid-traffic                             ``m_img_tvalid_o`` low at once, FIFO empty, disarmed
 ================================================ =====================================================
 
 A frame that ends early is judged by whether any beat of it has been written
