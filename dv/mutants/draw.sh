@@ -3,12 +3,23 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-seed="${1:-neenah-paut-mutants}"
+block="${MUTANT_BLOCK:-beamformer}"
 count_control=15
 count_data=15
 
-control_files="rtl/npa_regs*.sv rtl/npa_lawmem.sv rtl/npa_seq*.sv rtl/npa_tx.sv"
-data_files="rtl/npa_chan*.sv rtl/npa_dgen*.sv rtl/npa_sum*.sv rtl/npa_adder_tree.sv rtl/npa_post*.sv rtl/npa_isqrt.sv rtl/npa_gate*.sv"
+if [ "$block" = tfm ]; then
+  seed="${1:-neenah-paut-tfm-mutants}"
+  control_files="rtl/tfm/npa_tfm_regs*.sv rtl/tfm/npa_tfm_seq*.sv"
+  data_files="rtl/tfm/npa_tfm_capture*.sv rtl/tfm/npa_tfm_dgen*.sv rtl/tfm/npa_tfm_sum*.sv rtl/tfm/npa_tfm_accum*.sv rtl/tfm/npa_tfm_out*.sv"
+  control_test=t_tfm_regs
+  data_test=t_tfm_random
+else
+  seed="${1:-neenah-paut-mutants}"
+  control_files="rtl/npa_regs*.sv rtl/npa_lawmem.sv rtl/npa_seq*.sv rtl/npa_tx.sv"
+  data_files="rtl/npa_chan*.sv rtl/npa_dgen*.sv rtl/npa_sum*.sv rtl/npa_adder_tree.sv rtl/npa_post*.sv rtl/npa_isqrt.sv rtl/npa_gate*.sv"
+  control_test=t_regs
+  data_test=t_sweep_int
+fi
 
 # Operators in a fixed order: pattern@replacement
 operators=(
@@ -75,8 +86,8 @@ for class in control data; do
     new="${text/"$from"/"$to"}"
     id=$((id + 1))
     case "$file" in
-      rtl/npa_regs*|rtl/npa_lawmem*) test=t_regs ;;
-      *) test=t_sweep_int ;;
+      rtl/npa_regs*|rtl/npa_lawmem*|rtl/tfm/npa_tfm_regs*) test=$control_test ;;
+      *) test=$data_test ;;
     esac
     old_trim=$(echo "$text" | sed 's/^[[:space:]]*//')
     new_trim=$(echo "$new" | sed 's/^[[:space:]]*//')

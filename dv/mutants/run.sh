@@ -3,11 +3,21 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-table=dv/mutants/mutants.tsv
-waivers=dv/mutants/waivers.tsv
-out="$PWD/build/mutants"
-config="NCH=16 NBEAM=2 CLK_PER_SAMPLE=2 ADC_W=14 DLY_DEPTH=1024 NLAW=256"
-config_dir=n16_b2_c2_a14_d1024_l256
+if [ "${MUTANT_BLOCK:-beamformer}" = tfm ]; then
+  table=dv/mutants/tfm_mutants.tsv
+  waivers=dv/mutants/tfm_waivers.tsv
+  proved=dv/mutants/tfm_proved.tsv
+  out="$PWD/build/tfm_mutants"
+  config="BLOCK=tfm NCH=16 CLK_PER_SAMPLE=2 ADC_W=14 ASCAN_DEPTH=512 NPIX_MAX=4096"
+  config_dir=tfm_n16_c2_a14_d512_p4096
+else
+  table=dv/mutants/mutants.tsv
+  waivers=dv/mutants/waivers.tsv
+  proved=dv/mutants/proved.tsv
+  out="$PWD/build/mutants"
+  config="NCH=16 NBEAM=2 CLK_PER_SAMPLE=2 ADC_W=14 DLY_DEPTH=1024 NLAW=256"
+  config_dir=n16_b2_c2_a14_d1024_l256
+fi
 jobs="${MUTANT_JOBS:-$(nproc)}"
 limit="${MUTANT_TIME_LIMIT:-900}"
 
@@ -91,7 +101,7 @@ for status_file in "$out"/*.status; do
   status=$(cat "$status_file")
   if [ "$status" = survived ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
     status=waived
-  elif [ "$status" = survived ] && grep -q "^$id	" dv/mutants/proved.tsv; then
+  elif [ "$status" = survived ] && [ -f "$proved" ] && grep -q "^$id	" "$proved"; then
     status=proved
   elif [ "$status" = survived ] && grep -q "^mutant:$id	" dv/known_issues.tsv; then
     status=known
