@@ -14,38 +14,38 @@ module npa_tfm_regs
     input logic rst_ni,
 
     // AXI4-LITE SLAVE
-    input  logic [  AxiAw-1:0] s_axil_awaddr,
-    input  logic               s_axil_awvalid,
-    output logic               s_axil_awready,
-    input  logic [  AxiDw-1:0] s_axil_wdata,
-    input  logic [AxiDw/8-1:0] s_axil_wstrb,
-    input  logic               s_axil_wvalid,
-    output logic               s_axil_wready,
-    output logic [        1:0] s_axil_bresp,
-    output logic               s_axil_bvalid,
-    input  logic               s_axil_bready,
-    input  logic [  AxiAw-1:0] s_axil_araddr,
-    input  logic               s_axil_arvalid,
-    output logic               s_axil_arready,
-    output logic [  AxiDw-1:0] s_axil_rdata,
-    output logic [        1:0] s_axil_rresp,
-    output logic               s_axil_rvalid,
-    input  logic               s_axil_rready,
+    input  logic [  AxiAw-1:0] s_axil_awaddr_i,
+    input  logic               s_axil_awvalid_i,
+    output logic               s_axil_awready_o,
+    input  logic [  AxiDw-1:0] s_axil_wdata_i,
+    input  logic [AxiDw/8-1:0] s_axil_wstrb_i,
+    input  logic               s_axil_wvalid_i,
+    output logic               s_axil_wready_o,
+    output logic [        1:0] s_axil_bresp_o,
+    output logic               s_axil_bvalid_o,
+    input  logic               s_axil_bready_i,
+    input  logic [  AxiAw-1:0] s_axil_araddr_i,
+    input  logic               s_axil_arvalid_i,
+    output logic               s_axil_arready_o,
+    output logic [  AxiDw-1:0] s_axil_rdata_o,
+    output logic [        1:0] s_axil_rresp_o,
+    output logic               s_axil_rvalid_o,
+    input  logic               s_axil_rready_i,
 
     // ADC OVERRANGE
     input logic           adc_strobe_i,
     input logic [NCH-1:0] adc_ovr_i,
 
     // ACTIVE SETTINGS
-    output cfg_t                                  cfg_o,
-    output logic [     NCH-1:0][ WeightW-1:0]     rx_weight_o,
-    output logic [     NCH-1:0][ WeightW-1:0]     tx_weight_o,
-    output logic [     NCH-1:0][   GainW-1:0]     gain_o,
-    output logic [HilCoefs-1:0][HilCoefW-1:0]     hilbert_o,
-    output logic                                  trig_ext_o,
-    output logic                                  continuous_o,
-    output logic                                  trig_out_en_o,
-    output logic [        31:0]                   wdog_o,
+    output cfg_t                              cfg_o,
+    output logic [     NCH-1:0][ WeightW-1:0] rx_weight_o,
+    output logic [     NCH-1:0][ WeightW-1:0] tx_weight_o,
+    output logic [     NCH-1:0][   GainW-1:0] gain_o,
+    output logic [HilCoefs-1:0][HilCoefW-1:0] hilbert_o,
+    output logic                              trig_ext_o,
+    output logic                              continuous_o,
+    output logic                              trig_out_en_o,
+    output logic [        31:0]               wdog_o,
 
     // COMMANDS
     output logic arm_o,
@@ -65,11 +65,11 @@ module npa_tfm_regs
     input logic ev_abort_end_i,
 
     // STATUS
-    input logic              armed_i,
-    input phase_e            phase_i,
-    input logic              in_frame_i,
-    input logic              out_empty_i,
-    input logic [CountW-1:0] tx_index_i,
+    input logic                armed_i,
+    input phase_e              phase_i,
+    input logic                in_frame_i,
+    input logic                out_empty_i,
+    input logic   [CountW-1:0] tx_index_i,
 
     output logic irq_o
 );
@@ -161,56 +161,57 @@ module npa_tfm_regs
 
   // READ-ONLY WORDS
   localparam logic [AxiDw-1:0] Param0 = {15'd0, 5'(ADC_W), 4'(CLK_PER_SAMPLE), 8'(NCH)};
-  localparam logic [AxiDw-1:0] Param1 = {19'd0, 5'($clog2(NPIX_MAX)), 3'd0,
-                                         5'($clog2(ASCAN_DEPTH))};
+  localparam logic [AxiDw-1:0] Param1 = {
+    19'd0, 5'($clog2(NPIX_MAX)), 3'd0, 5'($clog2(ASCAN_DEPTH))
+  };
   localparam logic [AxiDw-1:0] Param2 = {16'd0, 8'(TSetup), 8'(HilDelay)};
 
   // REQUEST
-  logic                             req_valid;
-  logic                             req_write;
-  logic        [       AxiAw-1:0]   req_addr;
-  logic        [       AxiDw-1:0]   req_wdata;
-  logic        [     AxiDw/8-1:0]   req_wstrb;
-  logic                             resp_err;
-  logic        [       AxiDw-1:0]   resp_rdata;
+  logic               req_valid;
+  logic               req_write;
+  logic [  AxiAw-1:0] req_addr;
+  logic [  AxiDw-1:0] req_wdata;
+  logic [AxiDw/8-1:0] req_wstrb;
+  logic               resp_err;
+  logic [  AxiDw-1:0] resp_rdata;
 
   npa_tfm_regs_axi u_axi (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .req_valid_o   (req_valid),
-      .req_write_o   (req_write),
-      .req_addr_o    (req_addr),
-      .req_wdata_o   (req_wdata),
-      .req_wstrb_o   (req_wstrb),
-      .resp_err_i    (resp_err),
-      .resp_rdata_i  (resp_rdata)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .req_valid_o     (req_valid),
+      .req_write_o     (req_write),
+      .req_addr_o      (req_addr),
+      .req_wdata_o     (req_wdata),
+      .req_wstrb_o     (req_wstrb),
+      .resp_err_i      (resp_err),
+      .resp_rdata_i    (resp_rdata)
   );
 
   // ADDRESS DECODE
   // Address bits 1:0 are ignored.
   logic [WordAw-1:0] word;
-  logic [AxiAw-1:0]  word_addr;
-  logic [AxiDw-1:0]  wmask;
+  logic [ AxiAw-1:0] word_addr;
+  logic [ AxiDw-1:0] wmask;
   logic              write;
   logic              full_word;
-  logic [IdxW-1:0]   table_index;
+  logic [  IdxW-1:0] table_index;
   logic              hit_rx;
   logic              hit_tx;
   logic              hit_gain;
@@ -218,11 +219,11 @@ module npa_tfm_regs
   logic              hit_table;
   logic              table_in_range;
   logic              hit_shadow;
-  logic [3:0]        shadow_index;
+  logic [       3:0] shadow_index;
   logic              hit_ovr;
-  logic [1:0]        ovr_index;
+  logic [       1:0] ovr_index;
   logic              hit_counter;
-  logic [1:0]        counter_index;
+  logic [       1:0] counter_index;
 
   logic              unused_byte_addr;
 
@@ -249,12 +250,12 @@ module npa_tfm_regs
   assign counter_index = word[1:0];
 
   // CONTROL REGISTERS
-  logic [2:0]       ctrl_q;
+  logic [        2:0] ctrl_q;
   logic [IrqBits-1:0] irq_enable_q;
-  logic [31:0]      wdog_q;
-  logic             write_ctrl;
-  logic             write_irq_enable;
-  logic             write_wdog;
+  logic [       31:0] wdog_q;
+  logic               write_ctrl;
+  logic               write_irq_enable;
+  logic               write_wdog;
 
   assign write_ctrl = write && word_addr == RegCtrl;
   assign write_irq_enable = write && word_addr == RegIrqEnable;
@@ -333,15 +334,15 @@ module npa_tfm_regs
   localparam int unsigned ListW = 2 * CountW + 1;
   localparam int unsigned PixW = NxW + NzW;
 
-  logic [NxW-1:0]     next_nx;
-  logic [NzW-1:0]     next_nz;
-  logic [2:0]         next_m;
+  logic [    NxW-1:0] next_nx;
+  logic [    NzW-1:0] next_nz;
+  logic [        2:0] next_m;
   logic [LengthW-1:0] next_length;
-  logic [CountW-1:0]  next_first;
-  logic [CountW-1:0]  next_count;
-  logic [CountW-1:0]  next_stride;
-  logic [PixW-1:0]    next_pixels;
-  logic [ListW-1:0]   next_last_element;
+  logic [ CountW-1:0] next_first;
+  logic [ CountW-1:0] next_count;
+  logic [ CountW-1:0] next_stride;
+  logic [   PixW-1:0] next_pixels;
+  logic [  ListW-1:0] next_last_element;
   logic               next_grid_ok;
   logic               grid_ok_q;
 
@@ -380,7 +381,7 @@ module npa_tfm_regs
   logic commit_apply;
   logic commit_refuse;
 
-  assign commit_apply = commit_pending_q && commit_ok_i && grid_ok_q;
+  assign commit_apply  = commit_pending_q && commit_ok_i && grid_ok_q;
   assign commit_refuse = commit_pending_q && commit_ok_i && !grid_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -470,13 +471,13 @@ module npa_tfm_regs
 
   // ERRORS AND INTERRUPT CAUSES
   // A clearing write and an event in the same cycle leave the bit set.
-  logic [ErrBits-1:0]  err_q;
-  logic [ErrBits-1:0]  err_set;
-  logic [ErrBits-1:0]  err_clear;
-  logic [IrqBits-1:0]  irq_q;
-  logic [IrqBits-1:0]  irq_set;
-  logic [IrqBits-1:0]  irq_clear;
-  logic                any_ovr;
+  logic [ErrBits-1:0] err_q;
+  logic [ErrBits-1:0] err_set;
+  logic [ErrBits-1:0] err_clear;
+  logic [IrqBits-1:0] irq_q;
+  logic [IrqBits-1:0] irq_set;
+  logic [IrqBits-1:0] irq_clear;
+  logic               any_ovr;
 
   assign any_ovr = adc_strobe_i && |adc_ovr_i;
 
@@ -488,13 +489,13 @@ module npa_tfm_regs
     err_set[ErrCommitRefused] = commit_refuse;
     err_set[ErrArmRefused]    = ev_arm_refused_i;
 
-    irq_set              = '0;
-    irq_set[IrqFrameEnd] = ev_frame_end_i;
-    irq_set[IrqError]    = |(err_set & ~err_q);
-    irq_set[IrqOverrun]  = ev_overrun_i;
-    irq_set[IrqDrop]     = ev_drop_i;
-    irq_set[IrqCommit]   = commit_apply || commit_refuse;
-    irq_set[IrqAbortEnd] = ev_abort_end_i;
+    irq_set                   = '0;
+    irq_set[IrqFrameEnd]      = ev_frame_end_i;
+    irq_set[IrqError]         = |(err_set & ~err_q);
+    irq_set[IrqOverrun]       = ev_overrun_i;
+    irq_set[IrqDrop]          = ev_drop_i;
+    irq_set[IrqCommit]        = commit_apply || commit_refuse;
+    irq_set[IrqAbortEnd]      = ev_abort_end_i;
   end
 
   assign err_clear = (write && word_addr == RegErr) ? req_wdata[ErrBits-1:0] & wmask[ErrBits-1:0]
@@ -561,8 +562,9 @@ module npa_tfm_regs
   logic [AxiDw-1:0] read_word;
   logic             mapped;
 
-  assign status_word = {8'd0, tx_index_i, 10'd0, out_empty_i, commit_pending_q, in_frame_i,
-                        phase_i, armed_i};
+  assign status_word = {
+    8'd0, tx_index_i, 10'd0, out_empty_i, commit_pending_q, in_frame_i, phase_i, armed_i
+  };
 
   always_comb begin
     table_word = '0;
@@ -652,8 +654,8 @@ module npa_tfm_regs
   `NPA_ASSERT(one_command_a, $onehot0({arm_o, disarm_o, abort_o}))
   `NPA_ASSERT(commit_only_when_ok_a, commit_apply |-> commit_ok_i)
   `NPA_ASSERT(active_list_in_range_a, cfg_o.tx_count != '0 |-> 32'(cfg_o.tx_first) < NCH)
-  `NPA_ASSERT(active_grid_legal_a, cfg_o.nx[1:0] == 2'd0 && cfg_o.nz != '0 && cfg_o.fire_width
-                                   != 8'd0)
+  `NPA_ASSERT(active_grid_legal_a,
+              cfg_o.nx[1:0] == 2'd0 && cfg_o.nz != '0 && cfg_o.fire_width != 8'd0)
   `NPA_ASSERT(error_raises_irq_a, |(err_set & ~err_q) |=> irq_q[IrqError])
   `NPA_ASSERT_KNOWN(cfg_known_a, cfg_o)
   `NPA_ASSERT_KNOWN(pulses_known_a, {arm_o, disarm_o, abort_o, commit_pending_o, irq_o})

@@ -8,23 +8,23 @@ module npa_tfm_regs_axi
     input logic rst_ni,
 
     // AXI4-LITE SLAVE
-    input  logic [  AxiAw-1:0] s_axil_awaddr,
-    input  logic               s_axil_awvalid,
-    output logic               s_axil_awready,
-    input  logic [  AxiDw-1:0] s_axil_wdata,
-    input  logic [AxiDw/8-1:0] s_axil_wstrb,
-    input  logic               s_axil_wvalid,
-    output logic               s_axil_wready,
-    output logic [        1:0] s_axil_bresp,
-    output logic               s_axil_bvalid,
-    input  logic               s_axil_bready,
-    input  logic [  AxiAw-1:0] s_axil_araddr,
-    input  logic               s_axil_arvalid,
-    output logic               s_axil_arready,
-    output logic [  AxiDw-1:0] s_axil_rdata,
-    output logic [        1:0] s_axil_rresp,
-    output logic               s_axil_rvalid,
-    input  logic               s_axil_rready,
+    input  logic [  AxiAw-1:0] s_axil_awaddr_i,
+    input  logic               s_axil_awvalid_i,
+    output logic               s_axil_awready_o,
+    input  logic [  AxiDw-1:0] s_axil_wdata_i,
+    input  logic [AxiDw/8-1:0] s_axil_wstrb_i,
+    input  logic               s_axil_wvalid_i,
+    output logic               s_axil_wready_o,
+    output logic [        1:0] s_axil_bresp_o,
+    output logic               s_axil_bvalid_o,
+    input  logic               s_axil_bready_i,
+    input  logic [  AxiAw-1:0] s_axil_araddr_i,
+    input  logic               s_axil_arvalid_i,
+    output logic               s_axil_arready_o,
+    output logic [  AxiDw-1:0] s_axil_rdata_o,
+    output logic [        1:0] s_axil_rresp_o,
+    output logic               s_axil_rvalid_o,
+    input  logic               s_axil_rready_i,
 
     // REQUEST TO THE REGISTER FILE
     output logic               req_valid_o,  // one cycle per transaction
@@ -32,7 +32,7 @@ module npa_tfm_regs_axi
     output logic [  AxiAw-1:0] req_addr_o,
     output logic [  AxiDw-1:0] req_wdata_o,
     output logic [AxiDw/8-1:0] req_wstrb_o,
-    input  logic               resp_err_i,  // same cycle as the request
+    input  logic               resp_err_i,   // same cycle as the request
     input  logic [  AxiDw-1:0] resp_rdata_i
 );
 
@@ -78,13 +78,13 @@ module npa_tfm_regs_axi
   // low in reset and high in the first cycle after it. A half-taken write closes AR, and a
   // read owed after a write closes AW and W, so neither side can starve the other.
   assign idle = rst_ni && state_q == AxiIdle;
-  assign s_axil_awready = idle && !aw_have_q && !ar_have_q;
-  assign s_axil_wready = idle && !w_have_q && !ar_have_q;
-  assign s_axil_arready = idle && !ar_have_q && !aw_have_q && !w_have_q;
+  assign s_axil_awready_o = idle && !aw_have_q && !ar_have_q;
+  assign s_axil_wready_o = idle && !w_have_q && !ar_have_q;
+  assign s_axil_arready_o = idle && !ar_have_q && !aw_have_q && !w_have_q;
 
-  assign aw_hs = s_axil_awvalid && s_axil_awready;
-  assign w_hs = s_axil_wvalid && s_axil_wready;
-  assign ar_hs = s_axil_arvalid && s_axil_arready;
+  assign aw_hs = s_axil_awvalid_i && s_axil_awready_o;
+  assign w_hs = s_axil_wvalid_i && s_axil_wready_o;
+  assign ar_hs = s_axil_arvalid_i && s_axil_arready_o;
 
   // TRANSACTION STATE
   always_comb begin
@@ -124,7 +124,7 @@ module npa_tfm_regs_axi
       end
 
       AxiResp: begin
-        if ((bvalid_q && s_axil_bready) || (rvalid_q && s_axil_rready)) begin
+        if ((bvalid_q && s_axil_bready_i) || (rvalid_q && s_axil_rready_i)) begin
           state_d  = AxiIdle;
           bvalid_d = 1'b0;
           rvalid_d = 1'b0;
@@ -168,14 +168,14 @@ module npa_tfm_regs_axi
       wstrb_q  <= '0;
     end else begin
       if (aw_hs) begin
-        awaddr_q <= s_axil_awaddr;
+        awaddr_q <= s_axil_awaddr_i;
       end
       if (ar_hs) begin
-        araddr_q <= s_axil_araddr;
+        araddr_q <= s_axil_araddr_i;
       end
       if (w_hs) begin
-        wdata_q <= s_axil_wdata;
-        wstrb_q <= s_axil_wstrb;
+        wdata_q <= s_axil_wdata_i;
+        wstrb_q <= s_axil_wstrb_i;
       end
     end
   end
@@ -186,22 +186,23 @@ module npa_tfm_regs_axi
   assign req_addr_o    = write_q ? awaddr_q : araddr_q;
   assign req_wdata_o   = wdata_q;
   assign req_wstrb_o   = wstrb_q;
-  assign s_axil_bvalid = bvalid_q;
-  assign s_axil_bresp  = resp_q;
-  assign s_axil_rvalid = rvalid_q;
-  assign s_axil_rresp  = resp_q;
-  assign s_axil_rdata  = rdata_q;
+  assign s_axil_bvalid_o = bvalid_q;
+  assign s_axil_bresp_o  = resp_q;
+  assign s_axil_rvalid_o = rvalid_q;
+  assign s_axil_rresp_o  = resp_q;
+  assign s_axil_rdata_o  = rdata_q;
 
   // ASSERTIONS
-  `NPA_ASSERT(b_hold_a, s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
-  `NPA_ASSERT(r_hold_a, s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata)
-                        && $stable(s_axil_rresp))
-  `NPA_ASSERT(one_response_a, !(s_axil_bvalid && s_axil_rvalid))
+  `NPA_ASSERT(b_hold_a, s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable
+                        (s_axil_bresp_o))
+  `NPA_ASSERT(r_hold_a, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
+                        (s_axil_rdata_o) && $stable(s_axil_rresp_o))
+  `NPA_ASSERT(one_response_a, !(s_axil_bvalid_o && s_axil_rvalid_o))
   `NPA_ASSERT(exec_one_cycle_a, req_valid_o |=> state_q == AxiResp)
   `NPA_ASSERT(read_not_with_half_write_a, ar_hs |-> !aw_have_q && !w_have_q)
-  `NPA_ASSERT_KNOWN(bvalid_known_a, s_axil_bvalid)
-  `NPA_ASSERT_KNOWN(rvalid_known_a, s_axil_rvalid)
-  `NPA_ASSERT_KNOWN(ready_known_a, {s_axil_awready, s_axil_wready, s_axil_arready})
+  `NPA_ASSERT_KNOWN(bvalid_known_a, s_axil_bvalid_o)
+  `NPA_ASSERT_KNOWN(rvalid_known_a, s_axil_rvalid_o)
+  `NPA_ASSERT_KNOWN(ready_known_a, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o})
   `NPA_COVER(read_owed_c, ar_have_q && state_q == AxiIdle)
   `NPA_COVER(w_before_aw_c, w_have_q && !aw_have_q)
 

@@ -6,14 +6,14 @@ module npa_tfm_regs_table #(
     parameter int unsigned WIDTH = 10,
     parameter logic [ENTRIES-1:0][WIDTH-1:0] RESET_VALUE = '0
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             write_i,
-    input  logic [                    7:0]   index_i,
-    input  logic [              WIDTH-1:0]   wdata_i,
-    input  logic                             commit_i,
-    output logic [ENTRIES-1:0][WIDTH-1:0]    shadow_o,
-    output logic [ENTRIES-1:0][WIDTH-1:0]    active_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          write_i,
+    input  logic [        7:0]            index_i,
+    input  logic [  WIDTH-1:0]            wdata_i,
+    input  logic                          commit_i,
+    output logic [ENTRIES-1:0][WIDTH-1:0] shadow_o,
+    output logic [ENTRIES-1:0][WIDTH-1:0] active_o
 );
 
   logic [ENTRIES-1:0][WIDTH-1:0] shadow_q;

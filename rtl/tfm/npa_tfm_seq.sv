@@ -54,10 +54,10 @@ module npa_tfm_seq
     output logic ev_abort_end_o,
 
     // STATUS
-    output logic              armed_o,
-    output phase_e            phase_o,
-    output logic              in_frame_o,
-    output logic [CountW-1:0] tx_index_o
+    output logic                armed_o,
+    output phase_e              phase_o,
+    output logic                in_frame_o,
+    output logic   [CountW-1:0] tx_index_o
 );
 
   localparam int unsigned SetupW = $clog2(TSetup + 2);
@@ -111,20 +111,20 @@ module npa_tfm_seq
   logic                last_frame_q;  // disarm after the frame in progress
   logic                in_frame_q;
   logic                arm_hold_q;
-  logic [  CountW-1:0] tx_index_q;
-  logic [  CountW-1:0] tx_offset_q;  // tx_index * stride
-  logic [  SetupW-1:0] setup_count_q;
-  logic [        31:0] wdog_left_q;
-  logic [        31:0] timer_left_q;
+  logic   [CountW-1:0] tx_index_q;
+  logic   [CountW-1:0] tx_offset_q;  // tx_index * stride
+  logic   [SetupW-1:0] setup_count_q;
+  logic   [      31:0] wdog_left_q;
+  logic   [      31:0] timer_left_q;
   shot_t               shot_q;
 
   // COMMANDS
   // An arm waits while a commit is pending, so it sees the committed list.
-  logic arm_now;
-  logic arm_refused;
-  logic wdog_fire;
-  logic stop_now;
-  logic command_cycle;
+  logic                arm_now;
+  logic                arm_refused;
+  logic                wdog_fire;
+  logic                stop_now;
+  logic                command_cycle;
 
   assign arm_now = (arm_i || arm_hold_q) && !commit_pending_i && !disarm_i && !abort_i;
   assign arm_refused = arm_now && cfg_i.tx_count == '0;
@@ -284,8 +284,8 @@ module npa_tfm_seq
 
   // FIRE AND TRIGGER OUT
   logic                fire_pending_q;
-  logic [NCH-1:0]      fire_q;
-  logic [        7:0]  fire_left_q;
+  logic [     NCH-1:0] fire_q;
+  logic [         7:0] fire_left_q;
   logic                trig_out_q;
   logic [TrigOutW-1:0] trig_left_q;
 
@@ -351,26 +351,26 @@ module npa_tfm_seq
                         cfg_i.out_shift, cfg_i.dc_shift};
 
   // OUTPUTS
-  assign commit_ok_o      = !in_frame_q;
-  assign fire_o           = fire_q;
-  assign trig_o           = trig_out_q;
-  assign cap_start_o      = fire_now;
-  assign cap_first_o      = fire_now && shot_q.first;
-  assign cap_abort_o      = abort_units_q;
-  assign shot_o           = shot_q;
-  assign proc_start_o     = proc_start_q;
-  assign proc_abort_o     = abort_units_q;
-  assign frame_abort_o    = abort_units_q;
-  assign ev_strobe_err_o  = strobe_err;
-  assign ev_wdog_o        = wdog_fire;
+  assign commit_ok_o = !in_frame_q;
+  assign fire_o = fire_q;
+  assign trig_o = trig_out_q;
+  assign cap_start_o = fire_now;
+  assign cap_first_o = fire_now && shot_q.first;
+  assign cap_abort_o = abort_units_q;
+  assign shot_o = shot_q;
+  assign proc_start_o = proc_start_q;
+  assign proc_abort_o = abort_units_q;
+  assign frame_abort_o = abort_units_q;
+  assign ev_strobe_err_o = strobe_err;
+  assign ev_wdog_o = wdog_fire;
   assign ev_arm_refused_o = (arm_refused && !stop_now) || (empty_frame && !stop_now);
-  assign ev_overrun_o     = overrun;
-  assign ev_shot_o        = fire_now;
-  assign ev_abort_end_o   = abort_i;
-  assign armed_o          = armed_q;
-  assign phase_o          = phase_q;
-  assign in_frame_o       = in_frame_q;
-  assign tx_index_o       = tx_index_q;
+  assign ev_overrun_o = overrun;
+  assign ev_shot_o = fire_now;
+  assign ev_abort_end_o = abort_i;
+  assign armed_o = armed_q;
+  assign phase_o = phase_q;
+  assign in_frame_o = in_frame_q;
+  assign tx_index_o = tx_index_q;
 
   // ASSERTIONS
   `NPA_ASSERT_INIT(a_nch_param, NCH >= 16 && NCH <= MaxNch)

@@ -24,30 +24,30 @@ module npa_tfm_top
     output logic           trig_o,
 
     // AXI4-LITE SLAVE
-    input  logic [  AxiAw-1:0] s_axil_awaddr,
-    input  logic               s_axil_awvalid,
-    output logic               s_axil_awready,
-    input  logic [  AxiDw-1:0] s_axil_wdata,
-    input  logic [AxiDw/8-1:0] s_axil_wstrb,
-    input  logic               s_axil_wvalid,
-    output logic               s_axil_wready,
-    output logic [        1:0] s_axil_bresp,
-    output logic               s_axil_bvalid,
-    input  logic               s_axil_bready,
-    input  logic [  AxiAw-1:0] s_axil_araddr,
-    input  logic               s_axil_arvalid,
-    output logic               s_axil_arready,
-    output logic [  AxiDw-1:0] s_axil_rdata,
-    output logic [        1:0] s_axil_rresp,
-    output logic               s_axil_rvalid,
-    input  logic               s_axil_rready,
+    input  logic [  AxiAw-1:0] s_axil_awaddr_i,
+    input  logic               s_axil_awvalid_i,
+    output logic               s_axil_awready_o,
+    input  logic [  AxiDw-1:0] s_axil_wdata_i,
+    input  logic [AxiDw/8-1:0] s_axil_wstrb_i,
+    input  logic               s_axil_wvalid_i,
+    output logic               s_axil_wready_o,
+    output logic [        1:0] s_axil_bresp_o,
+    output logic               s_axil_bvalid_o,
+    input  logic               s_axil_bready_i,
+    input  logic [  AxiAw-1:0] s_axil_araddr_i,
+    input  logic               s_axil_arvalid_i,
+    output logic               s_axil_arready_o,
+    output logic [  AxiDw-1:0] s_axil_rdata_o,
+    output logic [        1:0] s_axil_rresp_o,
+    output logic               s_axil_rvalid_o,
+    input  logic               s_axil_rready_i,
 
     // IMAGE STREAM
-    output logic [AxisDw-1:0] m_img_tdata,
-    output logic [TuserW-1:0] m_img_tuser,
-    output logic              m_img_tlast,
-    output logic              m_img_tvalid,
-    input  logic              m_img_tready,
+    output logic [AxisDw-1:0] m_img_tdata_o,
+    output logic [TuserW-1:0] m_img_tuser_o,
+    output logic              m_img_tlast_o,
+    output logic              m_img_tvalid_o,
+    input  logic              m_img_tready_i,
 
     output logic irq_o
 );
@@ -67,68 +67,68 @@ module npa_tfm_top
 
   // SETTINGS AND CONTROL
   cfg_t                                    cfg;
-  logic        [     NCH-1:0][ WeightW-1:0] rx_weight;
-  logic        [     NCH-1:0][ WeightW-1:0] tx_weight;
-  logic        [     NCH-1:0][   GainW-1:0] gain;
-  logic        [HilCoefs-1:0][HilCoefW-1:0] hilbert;
-  logic                                     trig_ext;
-  logic                                     continuous;
-  logic                                     trig_out_en;
-  logic        [        31:0]               wdog;
-  logic                                     arm;
-  logic                                     disarm;
-  logic                                     abort;
-  logic                                     commit_ok;
-  logic                                     commit_pending;
+  logic       [     NCH-1:0][ WeightW-1:0] rx_weight;
+  logic       [     NCH-1:0][ WeightW-1:0] tx_weight;
+  logic       [     NCH-1:0][   GainW-1:0] gain;
+  logic       [HilCoefs-1:0][HilCoefW-1:0] hilbert;
+  logic                                    trig_ext;
+  logic                                    continuous;
+  logic                                    trig_out_en;
+  logic       [        31:0]               wdog;
+  logic                                    arm;
+  logic                                    disarm;
+  logic                                    abort;
+  logic                                    commit_ok;
+  logic                                    commit_pending;
 
   // EVENTS AND STATUS
-  logic                                     ev_strobe_err;
-  logic                                     ev_wdog;
-  logic                                     ev_arm_refused;
-  logic                                     ev_overrun;
-  logic                                     ev_shot;
-  logic                                     ev_frame_end;
-  logic                                     ev_drop;
-  logic                                     ev_abort_end;
-  logic                                     armed;
-  phase_e                                   phase;
-  logic                                     in_frame;
-  logic                                     out_empty;
-  logic        [      CountW-1:0]           tx_index;
+  logic                                    ev_strobe_err;
+  logic                                    ev_wdog;
+  logic                                    ev_arm_refused;
+  logic                                    ev_overrun;
+  logic                                    ev_shot;
+  logic                                    ev_frame_end;
+  logic                                    ev_drop;
+  logic                                    ev_abort_end;
+  logic                                    armed;
+  phase_e                                  phase;
+  logic                                    in_frame;
+  logic                                    out_empty;
+  logic       [  CountW-1:0]               tx_index;
 
   // SHOT CONTROL
-  logic                                     cap_start;
-  logic                                     cap_first;
-  logic                                     cap_abort;
-  logic                                     cap_done;
-  logic                                     frame_ovr;
-  shot_t                                    shot;
-  logic                                     proc_start;
-  logic                                     proc_abort;
-  logic                                     frame_abort;
-  logic                                     accum_done;
-  logic                                     out_done;
+  logic                                    cap_start;
+  logic                                    cap_first;
+  logic                                    cap_abort;
+  logic                                    cap_done;
+  logic                                    frame_ovr;
+  shot_t                                   shot;
+  logic                                    proc_start;
+  logic                                    proc_abort;
+  logic                                    frame_abort;
+  logic                                    accum_done;
+  logic                                    out_done;
 
   // PIXEL PATH
-  logic                                     rd_valid;
-  logic        [     NCH-1:0][  IndexW-1:0] rd_index;
-  logic        [     NCH-1:0][         1:0] rd_zero;
-  logic        [     NCH-1:0][   2*IqW-1:0] win;
-  logic                                     issue_ok;
-  logic                                     issue_beat;
-  logic                                     sum_valid;
-  logic        [     NCH-1:0][  PhaseW-1:0] lane_phase;
-  logic        [     NCH-1:0]               lane_active;
-  pixel_tag_t                               sum_tag;
-  logic                                     term_valid;
-  logic        [   TreeW-1:0]               term_i;
-  logic        [   TreeW-1:0]               term_q;
-  pixel_tag_t                               term_tag;
-  logic                                     image_valid;
-  logic        [    AccW-1:0]               image_i;
-  logic        [    AccW-1:0]               image_q;
-  pixel_tag_t                               image_tag;
-  tuser_t                                   img_tuser;
+  logic                                    rd_valid;
+  logic       [     NCH-1:0][  IndexW-1:0] rd_index;
+  logic       [     NCH-1:0][         1:0] rd_zero;
+  logic       [     NCH-1:0][   2*IqW-1:0] win;
+  logic                                    issue_ok;
+  logic                                    issue_beat;
+  logic                                    sum_valid;
+  logic       [     NCH-1:0][  PhaseW-1:0] lane_phase;
+  logic       [     NCH-1:0]               lane_active;
+  pixel_tag_t                              sum_tag;
+  logic                                    term_valid;
+  logic       [   TreeW-1:0]               term_i;
+  logic       [   TreeW-1:0]               term_q;
+  pixel_tag_t                              term_tag;
+  logic                                    image_valid;
+  logic       [    AccW-1:0]               image_i;
+  logic       [    AccW-1:0]               image_q;
+  pixel_tag_t                              image_tag;
+  tuser_t                                  img_tuser;
 
   // REGISTERS
   npa_tfm_regs #(
@@ -140,23 +140,23 @@ module npa_tfm_top
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
       .adc_strobe_i    (adc_strobe_i),
       .adc_ovr_i       (adc_ovr_i),
       .cfg_o           (cfg),
@@ -339,29 +339,30 @@ module npa_tfm_top
       .tag_i         (image_tag),
       .issue_beat_i  (issue_beat),
       .issue_ok_o    (issue_ok),
-      .m_img_tdata_o (m_img_tdata),
+      .m_img_tdata_o (m_img_tdata_o),
       .m_img_tuser_o (img_tuser),
-      .m_img_tlast_o (m_img_tlast),
-      .m_img_tvalid_o(m_img_tvalid),
-      .m_img_tready_i(m_img_tready),
+      .m_img_tlast_o (m_img_tlast_o),
+      .m_img_tvalid_o(m_img_tvalid_o),
+      .m_img_tready_i(m_img_tready_i),
       .done_o        (out_done),
       .ev_frame_end_o(ev_frame_end),
       .ev_drop_o     (ev_drop),
       .empty_o       (out_empty)
   );
 
-  assign m_img_tuser = img_tuser;
+  assign m_img_tuser_o = img_tuser;
 
   // ASSERTIONS
   // Nothing is offered or taken while the internal reset is asserted.
-  `NPA_ASSERT(quiet_in_reset_a, !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
-              && !s_axil_bvalid && !s_axil_rvalid && !m_img_tvalid && fire_o == '0 && !trig_o &&
-              !irq_o, clk_i, 1'b1)
-  `NPA_ASSERT(img_hold_a, m_img_tvalid && !m_img_tready |=> m_img_tvalid && $stable(m_img_tdata)
-              && $stable(m_img_tuser) && $stable(m_img_tlast))
-  `NPA_ASSERT(img_tlast_quiet_a, !m_img_tvalid |-> !m_img_tlast)
-  `NPA_ASSERT_KNOWN(outputs_known_a, {fire_o, trig_o, irq_o, m_img_tvalid, s_axil_bvalid,
-                                      s_axil_rvalid})
-  `NPA_COVER(stall_while_processing_c, m_img_tvalid && !m_img_tready && phase == PhaseProcess)
+  `NPA_ASSERT(
+      quiet_in_reset_a,
+      !rst_n |-> !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o && !s_axil_bvalid_o && !s_axil_rvalid_o && !m_img_tvalid_o && fire_o == '0 && !trig_o && !irq_o,
+      clk_i, 1'b1)
+  `NPA_ASSERT(img_hold_a, m_img_tvalid_o && !m_img_tready_i |=> m_img_tvalid_o && $stable
+                          (m_img_tdata_o) && $stable(m_img_tuser_o) && $stable(m_img_tlast_o))
+  `NPA_ASSERT(img_tlast_quiet_a, !m_img_tvalid_o |-> !m_img_tlast_o)
+  `NPA_ASSERT_KNOWN(outputs_known_a, {fire_o, trig_o, irq_o, m_img_tvalid_o, s_axil_bvalid_o,
+                                      s_axil_rvalid_o})
+  `NPA_COVER(stall_while_processing_c, m_img_tvalid_o && !m_img_tready_i && phase == PhaseProcess)
 
 endmodule
