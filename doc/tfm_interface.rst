@@ -253,14 +253,52 @@ shot is in progress. A trigger while a shot is in progress is lost, counts in
 frame still covers its whole list. Triggers while disarmed, and in the cycle an
 arm, disarm or abort is acted on, are ignored.
 
+The timer counts only while the engine is armed. It reloads ``SHOT_PERIOD`` at
+the arm and at each of its triggers, so a period committed while armed takes
+effect after the next timer trigger. A timer stopped by a period of 0 gives its
+first trigger in the first cycle in which a nonzero period is active. An arm
+acted on while the engine is already armed restarts the timer. The external
+trigger passes a two-flop synchronizer, and ``trig_i`` high in the first cycle
+after reset counts as a rising edge in that cycle.
+
 With ``CTRL.CONTINUOUS`` clear, an armed engine runs one frame and then
 disarms. With it set, frames follow one another while armed. ``CMD.DISARM``
-lets the current frame finish.
+lets the current frame finish. It clears ARMED at once when no frame is in
+progress, and otherwise at the end of the frame, so the frame still accepts the
+triggers of its remaining shots. ``CONTINUOUS`` is sampled in the cycle t_end
+of the last shot of each frame. An arm acted on in mid-frame does not outlast
+that frame when ``CONTINUOUS`` is clear.
+
+The settings active in cycle t + 1 of the first shot must hold a nonzero
+``TX_COUNT``. A commit can make it zero while the engine is armed, and then the
+frame ends in cycle t + 1 without firing, the engine disarms and
+ERR.ARM_REFUSED is set.
+
+A shot passes through its phases as follows, with d the cycle in which the
+last row of the capture is written:
+
+=========== =========================== ==============================================
+PHASE       Cycles                      Notes
+=========== =========================== ==============================================
+1 setup     t + 1 to t_F                includes the wait for the fire strobe
+2 capture   t_F + 1 to d
+3 process   d + 1 to t_end
+0 idle      otherwise                   also between the shots of a frame
+=========== =========================== ==============================================
+
+The strobe watchdog is loaded from ``WDOG`` at the accepted trigger and at
+every strobe. It fires in cycle u + ``WDOG``, where u is the later of t and the
+cycle of the last strobe, when that cycle is still in setup or capture, no
+strobe comes in it and the capture has not ended in it. The shot and the frame
+then end in that cycle as for an abort acted on in it. ``fire_o`` and ``trig_o``
+go low in the cycle after an abort or a watchdog is acted on, even in the middle
+of a pulse. ERR.STROBE is checked on every strobe, armed or not, with the first
+strobe after reset never in error.
 
 A shot is in progress from cycle t + 1 of its accepted trigger to its end
 cycle t_end. A shot that is not the last of its frame ends when its last
-pixel has been added into the image memory. The last shot ends when the last
-beat of the frame has been written into the output FIFO. A frame is in
+pixel has been added into the image memory. The last shot ends in the cycle
+after the last beat of the frame has been written into the output FIFO. A frame is in
 progress from cycle t + 1 of its first shot to t_end of its last.
 
 Processing schedule
@@ -339,15 +377,24 @@ Registers
 ---------
 
 The register slave serves one transaction at a time. AW and W may arrive in
-either order, and a write is served once both have been taken. No READY
-depends on a VALID in the same cycle. When a write and a read wait together,
-the write is served first. Let h be the cycle in which the later of the AW and
-W handshakes completes. A register write changes the register at the end of
-cycle h + 1, so the new value acts from cycle h + 2, and ``BVALID`` rises in
-cycle h + 2. A read whose AR handshake completes in cycle a returns the state
-of cycle a + 1 with ``RVALID`` in cycle a + 2. Partial ``wstrb`` is allowed on
-registers (bytes not enabled keep their value) and refused on tables. A write
-to a read-only register has no effect and gets OKAY.
+either order, and a write is served once both have been taken. The READY
+outputs depend on the slave's own state only, never on a VALID in the same
+cycle. While the slave is idle, AWREADY and WREADY are high until their channel
+has been taken, and ARREADY is high while neither AW nor W of a write has been
+taken. All three are low from the cycle in which a transaction is served until
+its B or R handshake. When the later handshake of a write and the AR handshake
+complete in the same cycle, the write is served first and the read is served in
+the cycle after the write's B handshake.
+
+Let h be the cycle in which the later of the AW and W handshakes completes. The
+write is served in cycle h + 1. It changes the register at the end of cycle
+h + 1, so the new value acts from cycle h + 2, and ``BVALID`` rises in cycle
+h + 2. A read whose AR handshake completes in cycle a is served in cycle a + 1
+(or as above when it meets a write). It returns the state of the cycle in which
+it is served, with ``RVALID`` in the cycle after. Address bits 1:0 are ignored.
+Partial ``wstrb`` is allowed on registers (bytes not enabled keep their value)
+and refused on tables. A write to a read-only register has no effect and gets
+OKAY. A CMD write acts only when ``wstrb[0]`` is set.
 
 ========================== =================================================
 Write                      Takes effect
@@ -369,9 +416,50 @@ A commit applies in the first cycle c >= h + 2 in which no frame is in
 progress. A shot whose trigger is accepted in cycle t uses the settings active
 in cycle t + 1, so a trigger accepted in cycle c of a commit runs with the new
 settings, and every frame uses one set of committed settings. A commit whose
-settings fail the grid check is refused in cycle c instead. When ARM, DISARM
-and ABORT are written together, ABORT wins over DISARM and DISARM over ARM. An
-arm acted on while a commit is pending is acted on after the commit applies.
+settings fail the grid check is refused in cycle c instead. The check is made
+on the shadowed settings of cycle c, so a shadow write served in cycle c - 1
+is checked and applied with them. A second COMMIT while one is pending leaves
+one commit pending. When ARM, DISARM and ABORT are written together, ABORT
+wins over DISARM and DISARM over ARM. An arm acted on while a commit is pending
+is held and acted on in cycle c + 1, after the commit applies or is refused. A
+DISARM or ABORT cancels a held arm.
+
+Status events
+~~~~~~~~~~~~~
+
+Every event below is counted, or sets its bit, at the end of the cycle given,
+so a read served in the next cycle sees it. Here t is the cycle of the accepted
+trigger, t_F the fire strobe cycle, h the write cycle defined above, c the
+cycle in which a commit applies or is refused, x the cycle in which an arm,
+disarm or abort is acted on, and t_end the end of a shot.
+
+=============================== ======================================== =========================
+Event                           Cause                                    Cycle
+=============================== ======================================== =========================
+``CNT_SHOTS``                   a shot fires                             t_F
+``CNT_OVERRUN``, IRQ.OVERRUN    a trigger while a shot is in progress    the trigger cycle
+``CNT_FRAMES``, IRQ.FRAME_END   the last beat of a frame written into    t_end of the last shot
+                                the output FIFO                          (the cycle after the write)
+``CNT_FRAMES``, IRQ.FRAME_END   a frame ended early after a beat was     x + 2 of the abort or
+                                written, closing beat queued             watchdog
+``CNT_DROPPED``, IRQ.DROP       a frame ended early with no beat written x + 2 of the abort or
+                                                                         watchdog
+IRQ.COMMIT                      a commit applies or is refused           c
+IRQ.ABORT_END                   ``CMD.ABORT`` acted on, whether or not   x
+                                a frame was in progress
+ERR.STROBE                      a strobe fewer than ``CPS`` cycles after that strobe's cycle
+                                the previous one
+ERR.OVERRANGE, ``OVR_CH``       a strobe with any ``adc_ovr_i`` bit high that strobe's cycle
+ERR.WDOG                        the strobe watchdog fires                u + ``WDOG`` (see
+                                                                         `Shots and frames`_)
+ERR.COMMIT_REFUSED              a commit fails the grid check            c
+ERR.ARM_REFUSED                 an arm acted on with a ``TX_COUNT`` of   x, or t + 1 of a frame
+                                zero                                     with a ``TX_COUNT`` of 0
+IRQ.ERROR                       an ERR bit that reads 0 is set           the same cycle
+=============================== ======================================== =========================
+
+When a clearing write is served in the same cycle as an event, the event wins:
+the bit stays set, or the counter restarts at 1.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -400,9 +488,15 @@ Offset  Name             Access Fields
 0x064   WDOG             RW     strobe watchdog in cycles, 0 disables (reset 4096)
 ======= ================ ====== ========================================================
 
-PHASE is 0 idle, 1 setup and the wait for the fire strobe, 2 capture and
-3 processing. TX_INDEX is the position in the transmit list of the next shot.
-OUT_EMPTY is 1 when the output FIFO and the closing slot are empty. Counters
+STATUS fields read as follows. ARMED is set from x + 1 of an accepted arm and
+cleared from x + 1 of an abort or of a disarm outside a frame, and from
+t_end + 1 of the last shot of a frame that ends the run. PHASE follows the
+table in `Shots and frames`_. IN_FRAME is 1 from t + 1 of the first shot to
+t_end of the last shot. COMMIT_PENDING is 1 from h + 2 of a COMMIT to c.
+TX_INDEX is the position in the transmit list of the shot in progress, or of
+the next shot when none is. It advances at t_end + 1 of each shot and returns
+to 0 when the frame ends. OUT_EMPTY is 1 when the output FIFO and the closing
+slot are empty. Counters
 are 32 bits and saturate. RC means read-only, cleared whole by any write to its
 address, whatever ``wstrb`` holds. W1C bits clear per enabled byte. ``irq_o`` is
 the OR of IRQ_STATUS AND IRQ_ENABLE. IRQ.ERROR is set in any cycle in which an

@@ -227,3 +227,76 @@ Invariants
   closing slot, has room for one more beat, so the FIFO never refuses a beat.
 * The image memory sees one read and one write per four cycles on a fixed
   schedule, so the one-port RAM never meets two requests.
+
+Registers
+---------
+
+``npa_tfm_regs`` holds the register file, and ``npa_tfm_regs_axi`` in front of
+it takes one AXI4-Lite transaction at a time. The slave has three states:
+
+========== ================================================================
+State      Action
+========== ================================================================
+idle       takes AW, W and AR into holding flops; a write with both
+           halves goes to serve first, else a held read
+serve      one cycle; the register file decodes the address, writes and
+           forms the read data and the response combinationally
+respond    holds ``BVALID`` or ``RVALID`` until the handshake
+========== ================================================================
+
+The readies come from the state and the holding flops only. ARREADY is low
+while half a write is held, and AWREADY and WREADY are low while a read is
+owed, so a write that meets a read goes first and the read follows it at once.
+
+The shadowed settings are sixteen 32-bit words masked to their fields, and the
+active copy is loaded from them at a commit. Synthesis removes the masked bits.
+The grid check is formed on the next value of the shadow and registered, so
+the flop that gates a commit always matches the current shadow. The NX x NZ
+and list products are small (9 x 13 and 8 x 8 bits) and fit the cycle with the
+write merge ahead of them.
+
+Each table (``npa_tfm_regs_table``) is a shadow and an active copy in flops,
+because the active copies drive every lane in parallel. At the default build
+the four tables hold 2 x (64 x 36 + 256) flops. The read path is an ``NCH``-way
+multiplexer on the shadow, selected by the held address.
+
+Events are single-cycle pulses from the units. Counters saturate at 2^32 - 1.
+A clearing write and an event in the same cycle resolve in favour of the event.
+
+Sequencer
+---------
+
+``npa_tfm_seq`` keeps one shot state machine with the phases of ``STATUS``:
+
+========== ========================= =============================================
+Phase      Leaves on                 Goes to
+========== ========================= =============================================
+idle       accepted trigger t        setup
+setup      strobe with the setup     capture; ``cap_start_o`` and the shot count
+           count past T_SETUP        in that cycle, fire two cycles later
+capture    ``cap_done_i``            process; ``proc_start_o`` one cycle later
+process    ``accum_done_i``, or      idle; the list position advances, or the
+           ``out_done_i`` on the     frame ends
+           last shot
+========== ========================= =============================================
+
+An abort or a watchdog takes any phase to idle in the cycle it is acted on, and
+the unit aborts (``cap_abort_o``, ``proc_abort_o`` and ``frame_abort_o``) leave
+one cycle later when a frame was in progress. The frame flags (armed, the
+disarm request and the frame in progress) sit beside the shot state.
+
+The external trigger passes ``npa_sync``, an edge detect and one flop, which
+puts it in cycle c + 3. The internal timer, the watchdog and the fire width are
+down counters that reload, so no wide compare is needed. The shot descriptor
+is formed in every setup cycle from the active settings, which are stable from
+t + 1 on. The transmit element is ``TX_FIRST`` plus a running sum of the
+stride.
+
+Top level
+---------
+
+``npa_tfm_top`` releases its internal reset through ``npa_reset_sync`` and
+drives every unit from it. Every output of the block is a flop reset by the
+internal reset, except the AXI readies, which are gated by it, so nothing is
+offered or taken in reset and every port accepts in the first cycle after.
+The top holds no logic beyond the wiring of the seven units by name.
