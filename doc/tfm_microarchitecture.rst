@@ -296,7 +296,7 @@ Top level
 ---------
 
 ``npa_tfm_top`` releases its internal reset through ``npa_reset_sync`` and
-drives every unit from it. Every output of the block is a flop reset by the
+drives every unit from it. Every output of the block comes from flops reset by the
 internal reset, except the AXI readies, which are gated by it, so nothing is
 offered or taken in reset and every port accepts in the first cycle after.
 The top holds no logic beyond the wiring of the seven units by name.
