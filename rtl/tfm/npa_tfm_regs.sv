@@ -566,17 +566,22 @@ module npa_tfm_regs
     8'd0, tx_index_i, 10'd0, out_empty_i, commit_pending_q, in_frame_i, phase_i, armed_i
   };
 
+  // Entries are picked by compare, so no index reaches past the last entry.
   always_comb begin
     table_word = '0;
     if (hit_hilbert) begin
       table_word = AxiDw'(hilbert_shadow[table_index[3:0]]);
-    end else if (table_in_range) begin
-      if (hit_rx) begin
-        table_word = AxiDw'(rx_shadow[table_index[6:0]]);
-      end else if (hit_tx) begin
-        table_word = AxiDw'(tx_shadow[table_index[6:0]]);
-      end else if (hit_gain) begin
-        table_word = AxiDw'(gain_shadow[table_index[6:0]]);
+    end else begin
+      for (int unsigned entry = 0; entry < NCH; entry++) begin
+        if (table_index == IdxW'(entry)) begin
+          if (hit_rx) begin
+            table_word = AxiDw'(rx_shadow[entry]);
+          end else if (hit_tx) begin
+            table_word = AxiDw'(tx_shadow[entry]);
+          end else if (hit_gain) begin
+            table_word = AxiDw'(gain_shadow[entry]);
+          end
+        end
       end
     end
   end
