@@ -47,7 +47,8 @@ npa_seq    ``npa_seq`` (shot state machine), ``npa_seq_trig`` (trigger
            and broadcast), ``npa_seq_slot`` (slot issue, markers, shot
            overrange flag)
 npa_tx     ``npa_tx``
-npa_chan   ``npa_chan``, ``npa_chan_lane``
+npa_chan   ``npa_chan``, ``npa_chan_lane``, ``npa_chan_trim`` (DC removal and
+           gain trim, shared with the TFM engine)
 npa_dgen   ``npa_dgen``, ``npa_dgen_lane``
 npa_sum    ``npa_sum``, ``npa_sum_lane``, ``npa_adder_tree``,
            ``npa_interp_pkg``

@@ -19,6 +19,7 @@ rtl/npa_seq_fetch.sv
 rtl/npa_seq_slot.sv
 rtl/npa_seq.sv
 rtl/npa_tx.sv
+rtl/npa_chan_trim.sv
 rtl/npa_chan_lane.sv
 rtl/npa_chan.sv
 rtl/npa_dgen_lane.sv
