@@ -11,6 +11,7 @@ rtl/npa_isqrt.sv
 rtl/npa_adder_tree.sv
 rtl/tfm/npa_tfm_regs.sv
 rtl/tfm/npa_tfm_seq.sv
+rtl/tfm/npa_tfm_capture_lane.sv
 rtl/tfm/npa_tfm_capture.sv
 rtl/tfm/npa_tfm_dgen.sv
 rtl/tfm/npa_tfm_sum.sv
