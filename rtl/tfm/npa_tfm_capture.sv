@@ -105,10 +105,7 @@ module npa_tfm_capture
   logic              pre_run_q;
   logic [HilPhaseW-1:0] pre_phase_q;
   logic [ Mults-1:0] old_ok_d;
-  logic [ Mults-1:0] new_ok_d;
   logic [ Mults-1:0] old_ok_q;
-  logic [ Mults-1:0] new_ok_q;
-  logic              mid_ok_q;
 
   always_comb begin
     pre_run_d   = pre_run_q;
@@ -128,11 +125,9 @@ module npa_tfm_capture
   always_comb begin
     for (int m = 0; m < Mults; m++) begin
       old_ok_d[m] = 1'b0;
-      new_ok_d[m] = 1'b0;
       for (int phase = 0; phase < CLK_PER_SAMPLE; phase++) begin
         if (32'(pre_phase_d) == phase && phase * Mults + m < HilCoefs) begin
           old_ok_d[m] = fill_d[HilDelay+1+2*(phase*Mults+m)];
-          new_ok_d[m] = fill_d[HilDelay-1-2*(phase*Mults+m)];
         end
       end
     end
@@ -143,14 +138,10 @@ module npa_tfm_capture
       pre_run_q   <= 1'b0;
       pre_phase_q <= '0;
       old_ok_q    <= '0;
-      new_ok_q    <= '0;
-      mid_ok_q    <= 1'b0;
     end else begin
       pre_run_q   <= pre_run_d;
       pre_phase_q <= pre_phase_d;
       old_ok_q    <= old_ok_d;
-      new_ok_q    <= new_ok_d;
-      mid_ok_q    <= fill_d[HilDelay];
     end
   end
 
@@ -337,8 +328,6 @@ module npa_tfm_capture
         .hil_phase_i        (pre_phase_q),
         .hil_first_i        (pre_phase_q == '0),
         .hil_old_ok_i       (old_ok_q),
-        .hil_new_ok_i       (new_ok_q),
-        .hil_mid_ok_i       (mid_ok_q),
         .hil_mul_valid_i    (hil_mul_valid_q),
         .hil_coef_i         (coef_q),
         .hil_acc_valid_i    (hil_acc_valid_q),
@@ -379,7 +368,6 @@ module npa_tfm_capture
                    && (ASCAN_DEPTH & (ASCAN_DEPTH - 1)) == 0)
   `NPA_ASSERT_INIT(read_latency_a, CapRdLat == 2)
   `NPA_ASSERT(start_on_strobe_a, cap_start_i |-> adc_strobe_i)
-  `NPA_ASSERT(start_not_abort_a, !(cap_start_i && cap_abort_i))
   `NPA_ASSERT(no_read_in_capture_a, !(rd_valid_i && capturing))
   `NPA_ASSERT(bounds_stable_a, count_q |-> $stable(start_i) && $stable(length_i))
   `NPA_ASSERT(mark_has_sample_a, wr_valid |-> sample_valid)

@@ -32,8 +32,6 @@ module npa_tfm_capture_lane
     input logic [  HilPhaseW-1:0]             hil_phase_i,
     input logic                            hil_first_i,      // phase 0 of the pre-add stage
     input logic [   Mults-1:0]             hil_old_ok_i,     // older tap of the pair was filled
-    input logic [   Mults-1:0]             hil_new_ok_i,     // newer tap of the pair was filled
-    input logic                            hil_mid_ok_i,     // centre tap was filled
     input logic                            hil_mul_valid_i,
     input logic [   Mults-1:0][HilCoefW-1:0] hil_coef_i,     // coefficients of the multiply stage
     input logic                            hil_acc_valid_i,
@@ -88,8 +86,9 @@ module npa_tfm_capture_lane
   );
 
   // DELAY LINE
-  // Entry j holds z[N - j] for the newest sample N. The line is not reset: taps that no sample
-  // has reached since reset are masked by the fill flags, so they read as zero.
+  // Entry j holds z[N - j] for the newest sample N. The line is not reset. An older tap that no
+  // sample has reached since reset is masked by its fill flag, so it reads as zero. Newer taps
+  // and the centre tap of a captured sample always hold samples taken since reset.
   logic signed [SampleW-1:0] line_q[LineLen];
 
   always_ff @(posedge clk_i) begin
@@ -122,9 +121,6 @@ module npa_tfm_capture_lane
       if (!hil_old_ok_i[m]) begin
         old_tap[m] = '0;
       end
-      if (!hil_new_ok_i[m]) begin
-        new_tap[m] = '0;
-      end
     end
   end
 
@@ -135,7 +131,7 @@ module npa_tfm_capture_lane
       end
     end
     if (hil_pre_valid_i && hil_first_i) begin
-      inphase_pre_q <= hil_mid_ok_i ? line_q[HilDelay] : '0;
+      inphase_pre_q <= line_q[HilDelay];
     end
   end
 
