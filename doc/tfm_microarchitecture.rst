@@ -216,6 +216,101 @@ Port                        Dir    Type                      Meaning
 ``empty_o``                 out    1                         FIFO and closing slot empty
 =========================== ====== ========================= =======================================
 
+Capture
+-------
+
+Every lane of ``npa_tfm_capture`` (``npa_tfm_capture_lane``) runs the
+channel's DC removal and gain trim in ``npa_chan_trim``, the module that the
+beamformer's channel lanes use, so both blocks process a channel bit for bit
+alike. The processed sample z enters a delay line of 2H + 1 = 63 samples four
+cycles after its strobe. The line is not reset. A fill flag per tap, shared by
+all lanes, masks an older tap that no sample has reached since reset, which
+gives the zeros that the specification defines before wall index 0.
+
+The sample control (stage valids, DC shift, Hilbert phase, coefficient select,
+fill flags, capture marks and the write index) is built once in
+``npa_tfm_capture`` and fanned out to the lanes.
+
+Hilbert schedule
+~~~~~~~~~~~~~~~~
+
+Each lane has ceil(16 / ``CPS``) multipliers. After a sample enters the line,
+a phase counter runs for ``CPS`` cycles, and in phase p multiplier m takes
+coefficient k = p * ceil(16 / ``CPS``) + m. Slots with k >= 16 get a zero
+coefficient and a zero pair.
+
+=== ============ ====================================
+CPS Multipliers  Coefficients by phase
+=== ============ ====================================
+2   8            0-7, 8-15
+3   6            0-5, 6-11, 12-15
+4   4            0-3, 4-7, 8-11, 12-15
+5   4            0-3, 4-7, 8-11, 12-15, none
+6   3            0-2, 3-5, ..., 15
+7   3            0-2, 3-5, ..., 15, none
+8   2            0-1, 2-3, ..., 14-15
+=== ============ ====================================
+
+The coefficient of each multiplier is selected once for all lanes and
+registered beside the pre-add stage. Each multiplier keeps its own accumulator
+over the phases, so no stage holds more than one adder. The rounding constant
+2^14 enters with the first product of multiplier 0, which saves a rounding
+stage. The accumulators then go through ``npa_adder_tree`` (ceil(log2
+multipliers) levels), and the last stage shifts by 15 and saturates Q. I is
+the centre tap z[W], taken in phase 0 and carried beside the sum.
+
+==================== ==================================================
+Cycle after strobe   Stage
+==================== ==================================================
+1 to 4               ADC word and gain taken, DC subtract, gain multiply,
+                     round and saturate (``npa_chan_trim``)
+4                    z enters the delay line
+5 + p                pre-add of phase p, z[W - 2k - 1] - z[W + 2k + 1]
+6 + p                17 x 16 multiply
+7 + p                accumulate
+CPS + 7              tree, one adder level per cycle
+CPS + 7 + levels     shift, saturate, I and Q registered
+CPS + 8 + levels     row write (four samples a row)
+==================== ==================================================
+
+A strobe that comes fewer than ``CPS`` cycles after the last restarts the
+phases. That sample's Q is then not specified, but every strobe still gives
+exactly one analytic sample, so the capture keeps its framing.
+
+Capture control
+~~~~~~~~~~~~~~~
+
+``cap_start_i`` comes with the fire strobe (W = F). A strobe counter starts at
+0 there and marks the strobes W = F + S + H to F + S + L - 1 + H. Each mark
+travels in a shift register beside the sample pipeline and meets its own
+analytic sample in the output register, where a shared write index gives the
+slot, the bank (row parity) and the row address. The bounds are registered from
+``START`` and ``LENGTH`` ahead of the fire strobe, which is safe because those
+settings change only at a commit between frames.
+
+``cap_done_o`` is high in the cycle after the last row is written, that is
+``CPS`` + 9 + ceil(log2(ceil(16 / ``CPS``))) cycles after the strobe
+W = F + S + L - 1 + H (15 cycles at the default build). ``cap_abort_i`` clears
+the marks in flight, so no row is written after it and no ``cap_done_o``
+follows. The frame overrange flag ORs ``adc_ovr_i`` over the strobes
+W = F + S to F + S + L - 1 and is cleared by a first-transmit start.
+
+A-scan memory and window read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane has two ``npa_ram_1rw`` banks of ``ASCAN_DEPTH`` / 8 rows of 128
+bits (256 x 128 at the default build). Row r holds capture samples 4r to
+4r + 3, sample 4r + i in bits 32i to 32i + 31 with I in the low half, and goes
+to bank r mod 2 at address r / 2. A lane is written only during capture and read
+only during processing, which an assertion checks, so a one-port bank meets
+at most one access per cycle.
+
+For a read of sample k in row r, bank r mod 2 is read at r / 2 and the other
+bank at the address of row r + 1, so samples k and k + 1 are both present
+whatever the offset. The bank outputs are ordered by the parity of r, the two
+samples are selected by k mod 4 and muxed to zero by ``rd_zero_i``, and
+``win_o`` is registered two cycles after ``rd_valid_i`` (``CapRdLat``).
+
 Invariants
 ----------
 
