@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/tfm/npa_tfm_pkg.sv
+rtl/tfm/npa_tfm_dgen_pkg.sv
 rtl/npa_hilbert_pkg.sv
 rtl/lib/npa_ram_1r1w.sv
 rtl/lib/npa_ram_1rw.sv
@@ -12,6 +13,8 @@ rtl/npa_adder_tree.sv
 rtl/tfm/npa_tfm_regs.sv
 rtl/tfm/npa_tfm_seq.sv
 rtl/tfm/npa_tfm_capture.sv
+rtl/tfm/npa_tfm_dgen_mul.sv
+rtl/tfm/npa_tfm_dgen_pipe.sv
 rtl/tfm/npa_tfm_dgen.sv
 rtl/tfm/npa_tfm_sum.sv
 rtl/tfm/npa_tfm_accum.sv
