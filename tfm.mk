@@ -28,6 +28,7 @@ TEST_TARGETS :=
 .DEFAULT_GOAL := all
 
 include tools/flow.mk
+include dv/tfm/unit/dgen/dgen.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 
