@@ -266,39 +266,62 @@ Processing schedule
 -------------------
 
 Processing takes rows in order and the columns of a row in order, one pixel
-per cycle. Lattice entries are formed once per row by a square-root pipeline
-and kept in a shift bank, and a second pipeline fills the next row's first
-M(``NCH`` - 1) + 1 entries while the current row runs. Row 0's first entries
-are formed during capture. The row period is
+per cycle. A pixel issues in the cycle in which the delay generator takes it
+into its pipeline, and every time below counts from that cycle. The one-way
+delays of a row are formed in lattice order, from index -M(``NCH`` - 1) to
+NX - 1, by one of two entry pipelines, which take the rows in turn. A pipeline
+loads its row in the cycle in which the other one issues column 0 of the row
+before, forms the M(``NCH`` - 1) entries left of column 0 in the cycles after
+that, and issues its own column 0 no earlier than the next cycle. Row 0 is
+loaded D_SETUP cycles after the fire strobe, while capture runs.
 
-   T_ROW = max(NX, M(``NCH`` - 1) + 1) cycles
+Let g_0 be the cycle in which pixel (0, 0) issues. While the credit gate of the
+last transmit does not pause, pixel (j, y) issues in cycle
 
-so rows follow each other without a gap when NX >= M(``NCH`` - 1) + 1. With the
+   g_0 + y * T_ROW + j,   with   T_ROW = max(NX, M(``NCH`` - 1) + 1)
+
+so rows follow each other without a gap when NX >= M(``NCH`` - 1) + 1, and a
+narrower grid leaves T_ROW - NX idle cycles after each row. Processing starts
+in cycle t_P = t_F + (S + L - 1 + H) * ``CPS`` + T_CAP with regular strobes,
+and pixel (0, 0) issues in
+
+   g_0 = max(t_P, t_F + D_SETUP + M(``NCH`` - 1) + 1)
+
+The second term decides only for a short capture on a wide array. For example
+at ``NCH`` 128 with M = 4, the first pixel can issue 546 cycles after the fire
+strobe, whereas a capture of L = 64 at ``CPS`` 2 ends after 188 cycles. With the
 stream ready, the shot that fires in cycle t_F ends in cycle
 
-   t_end = t_F + (S + L - 1 + H) * ``CPS`` + T_CAP + NZ * T_ROW + T_PROC
+   t_end = g_0 + (NZ - 1) * T_ROW + NX - 1 + T_PROC
 
-with regular strobes (T_PROC_LAST in place of T_PROC for the last shot of a
-frame), where T_CAP, T_PROC and T_PROC_LAST are pipeline constants given in
-`Timing constants`_. A trigger in cycle t_end + 1 or later is accepted, so
-the shortest shot period at which no trigger is lost is
+(T_PROC_LAST in place of T_PROC for the last shot of a frame), where D_SETUP,
+T_CAP, T_PROC and T_PROC_LAST are the pipeline constants of
+`Timing constants`_. A trigger in cycle t_end + 1 or later is accepted, so the
+shortest shot period at which no trigger is lost is
 
-   T_SHOT_MIN = T_SETUP + ``CPS`` + (S + L - 1 + H) * ``CPS`` + T_CAP + NZ * T_ROW + T_PROC_LAST
+   T_SHOT_MIN = T_SETUP + ``CPS`` + max((S + L - 1 + H) * ``CPS`` + T_CAP, D_SETUP + M(``NCH`` - 1) + 1) + (NZ - 1) * T_ROW + NX + T_PROC_LAST
 
 exact for the worst strobe phase.
+
+During the last transmit the pixels issue in groups of four, the columns 4b to
+4b + 3 of a row. A group issues only in a cycle in which the output has room
+for it, so a pause of the gate delays that group and the pixels after it. The
+entries of the next row are still formed during a pause, so a pause never adds
+a prefill.
 
 Timing constants
 ~~~~~~~~~~~~~~~~
 
-=========== ====== ==========================================================
-Name        Value  Meaning
-=========== ====== ==========================================================
-T_CAP       TBD    last capture strobe to the first pixel issue of row 0
-T_PROC      TBD    last pixel issued to the end of a shot that is not the
-                   last of its frame
-T_PROC_LAST TBD    last pixel issued to the end of the last shot of a frame,
-                   with the stream ready
-=========== ====== ==========================================================
+=========== ======================= ==========================================================
+Name        Value                   Meaning
+=========== ======================= ==========================================================
+D_SETUP     ceil(log2 ``NCH``) + 30 fire strobe to the load of row 0 (36 at the default build)
+T_CAP       TBD                     last capture strobe (W = F + S + L - 1 + H) to t_P
+T_PROC      TBD                     last pixel issued to the end of a shot that is not the
+                                    last of its frame
+T_PROC_LAST TBD                     last pixel issued to the end of the last shot of a frame,
+                                    with the stream ready
+=========== ======================= ==========================================================
 
 T_SHOT_MIN uses the larger T_PROC_LAST, so a timer at that period loses no
 trigger in any shot of the frame.

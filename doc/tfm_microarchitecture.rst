@@ -216,6 +216,96 @@ Port                        Dir    Type                      Meaning
 ``empty_o``                 out    1                         FIFO and closing slot empty
 =========================== ====== ========================= =======================================
 
+Delay generator
+---------------
+
+``npa_tfm_dgen`` forms one pixel per cycle from lattice entries, each the
+one-way delay T(i, y) with its aperture bit. Its submodules are
+``npa_tfm_dgen_mul`` (the start values), ``npa_tfm_dgen_pipe`` (one entry
+pipeline with its bank, instantiated twice) and the widths in
+``npa_tfm_dgen_pkg``.
+
+Start values
+~~~~~~~~~~~~
+
+On ``cap_start_i`` seven shift-and-add multipliers start, one multiplier bit
+per cycle: (``NCH`` - 1) DX, DX^2, DZ^2, Z0^2, (2 Z0 + DZ) DZ, G Z0 and G DZ.
+Once the first of them is done, X of lattice index -M(``NCH`` - 1) is formed,
+and two more multipliers give its square and (2 X + DX) DX. Row 0 is loaded in
+cycle D_SETUP = ceil(log2 ``NCH``) + 30 after ``cap_start_i``. Nothing is
+multiplied per entry or per row.
+
+A row stepper holds Z(y)^2, its first difference and G Z(y) of the next row to
+load, and steps them by 2 DZ^2 and G DZ at each load.
+
+Entry pipelines
+~~~~~~~~~~~~~~~
+
+Each pipeline holds X(i), X(i)^2 and the first difference 2 X(i) DX + DX^2,
+which it steps by 2 DX^2 whenever it emits an entry. A row is loaded by copying
+the start values and the row's Z^2 and G Z from the stepper. In the tables
+below, cycles count from the emission of an entry, and each row gives the cycle
+in which a result is held in registers.
+
+===== ================================================= =======================
+Cycle Stage                                             Widths
+===== ================================================= =======================
+0     recurrence registers hold entry i                 X 27 signed, X^2 52,
+                                                        difference 46 signed
+1     X^2 + Z^2, abs(X)                                 radicand 60, abs(X) 26
+2     aperture bit abs(X) * 1024 <= G Z                 G Z 41
+3..32 exact square root (``npa_isqrt``, one bit a       T 30
+      stage)
+33    the bank holds the entry as its newest            31 bits an entry
+===== ================================================= =======================
+
+The bank of a pipeline is a shift register of 4(``NCH`` - 1) + 1 entries that
+moves only when its own pipeline delivers an entry. Lane r reads the entry
+M r places behind the newest, selected by M from three taps. The two banks hold
+15,686 flip-flops at ``NCH`` 64.
+
+Scan control
+~~~~~~~~~~~~
+
+Each pipeline is idle, in prefill, ready or in the body of its row. The
+pipeline of the current row emits column j with entry j while the issue
+conditions hold, that is, processing has started and, during the last
+transmit, ``issue_ok_i`` is high at the first column of a group. In the cycle
+in which it emits column 0, the other pipeline loads the next row and then
+emits the M(``NCH`` - 1) prefill entries, one per cycle, whatever the issue
+conditions. A pixel's control (pipeline, tag) follows it on a line of 33
+registers to the cycle in which its bank holds entry j.
+
+``issue_beat_o`` is registered. It is high in the cycle after the first pixel
+of a group was emitted, which is the cycle after ``issue_ok_i`` was sampled.
+The next group samples ``issue_ok_i`` four cycles later at the earliest, so
+the output unit must count the announced beat within three cycles. The group's
+first read request follows ``issue_beat_o`` by 35 cycles.
+
+Read positions
+~~~~~~~~~~~~~~
+
+===== ================================================= =======================
+Cycle Stage                                             Widths
+===== ================================================= =======================
+34    lane taps T_r, and lane e's tap plus C            C = T0 - 1024 S + 32,
+                                                        28 signed
+35    P + 32 for every lane                             32 signed
+36    ``rd_valid_o``, ``rd_index_o``, ``rd_zero_o``     k 22 signed
+38    ``sum_valid_o``, ``phase_o``, ``active_o``,
+      ``tag_o`` (``CapRdLat`` = 2 after the read)
+===== ================================================= =======================
+
+The +32 of the rounding is folded into C, so P is rounded with the adds that
+form it. ``rd_zero_o`` bit 2r is sample k of lane r and bit 2r + 1 is sample
+k + 1.
+
+``proc_abort_i`` sends every pipeline to idle and clears the valid bits of the
+control line and of the stages after the banks, so no output is valid from the
+next cycle on. Entries still in the square roots fall into the banks, where the
+next row's prefill overwrites them before any pixel reads them. ``cap_start_i``
+restarts the setup in the same way.
+
 Invariants
 ----------
 
