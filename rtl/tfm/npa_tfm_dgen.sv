@@ -47,6 +47,7 @@ module npa_tfm_dgen
 
   // SETTINGS
   logic [1:0] pitch_shift;
+  logic [1:0] pitch_shift_q;  // for the bank taps
   logic [PrefillW-1:0] prefill_top;  // M (NCH - 1) - 1
   logic signed [OffsetW-1:0] offset_q;  // T0 - 1024 S + 32
 
@@ -62,6 +63,7 @@ module npa_tfm_dgen
 
   // The +32 rounds P to 1/16 sample with the same adds that form it.
   always_ff @(posedge clk_i) begin
+    pitch_shift_q <= pitch_shift;
     offset_q <= OffsetW'(cfg_i.t0) - OffsetW'({cfg_i.start, CoordFracW'(0)}) + OffsetW'(32);
   end
 
@@ -285,6 +287,7 @@ module npa_tfm_dgen
   pipe_state_e                current_state;
   logic        [     NxW-1:0] current_column;
   logic        [     NzW-1:0] current_row;
+  logic                       body_ready;
   logic                       body_open;
   logic                       group_first;
   logic                       issue_gate;
@@ -300,8 +303,9 @@ module npa_tfm_dgen
   assign current_column = column_q[current_q];
   assign current_row    = row_q[current_q];
 
-  assign body_open = (current_state == PipeReady || current_state == PipeBody)
-      && (proc_go_q || proc_start_i) && !flush;
+  assign body_ready = (current_state == PipeReady || current_state == PipeBody)
+      && (proc_go_q || proc_start_i);
+  assign body_open = body_ready && !flush;
   assign group_first = current_column[1:0] == 2'd0;
   assign issue_gate = !shot_i.last || !group_first || issue_ok_i;
   assign emit = body_open && issue_gate;
@@ -310,11 +314,15 @@ module npa_tfm_dgen
   assign grid_last = row_last && current_row == cfg_i.nz - NzW'(1);
   assign load_next = row_first && next_row_q < cfg_i.nz;
 
+  // A pipe may step in the cycle of a flush, which keeps the abort input off the enables of
+  // the recurrence registers. The stray entry reaches only the bank, and the next prefill
+  // overwrites it before any pixel reads it.
   always_comb begin
     for (int pipe = 0; pipe < 2; pipe++) begin
       load[pipe] = !flush && ((pipe == 0 && load_first)
           || (load_next && current_q != 1'(pipe)));
-      step[pipe] = !flush && (state_q[pipe] == PipePrefill || (emit && current_q == 1'(pipe)));
+      step[pipe] = state_q[pipe] == PipePrefill
+          || (body_ready && issue_gate && current_q == 1'(pipe));
     end
   end
 
@@ -389,7 +397,7 @@ module npa_tfm_dgen
         .step_i        (step[pipe]),
         .dx_i          (cfg_i.dx),
         .x_diff2_i     ({dx_sq, 1'b0}),
-        .pitch_shift_i (pitch_shift),
+        .pitch_shift_i (pitch_shift_q),
         .shift_o       (pipe_shift[pipe]),
         .tap_delay_o   (pipe_delay[pipe]),
         .tap_aperture_o(pipe_aperture[pipe])
