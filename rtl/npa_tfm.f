@@ -13,6 +13,7 @@ rtl/tfm/npa_tfm_regs.sv
 rtl/tfm/npa_tfm_seq.sv
 rtl/tfm/npa_tfm_capture.sv
 rtl/tfm/npa_tfm_dgen.sv
+rtl/tfm/npa_tfm_sum_lane.sv
 rtl/tfm/npa_tfm_sum.sv
 rtl/tfm/npa_tfm_accum.sv
 rtl/tfm/npa_tfm_out.sv
