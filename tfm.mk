@@ -28,6 +28,7 @@ TEST_TARGETS :=
 .DEFAULT_GOAL := all
 
 include tools/flow.mk
+include model/tfm/tfm_model.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 
