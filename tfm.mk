@@ -29,6 +29,7 @@ TEST_TARGETS :=
 
 include tools/flow.mk
 include model/tfm/tfm_model.mk
+include dv/tfm/tb/tb.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 

@@ -1,0 +1,848 @@
+// Drivers, monitors and scoreboard of the TFM engine testbench.
+package npa_tfm_tb_env_pkg;
+  import npa_tfm_model_dpi_pkg::*;
+
+  localparam int MaxNch = 128;
+  localparam int HilbertDelay = 31;
+  localparam int SetupCycles = 64;
+  localparam int FireToStrobe = 2;
+  localparam int TrigOutCycles = 16;
+  localparam int FifoBeats = 512;
+
+  // Pipeline constants of the processing schedule, -1 while the specification
+  // leaves them open.
+  localparam int TCap = -1;
+  localparam int TProc = -1;
+  localparam int TProcLast = -1;
+
+  // REGISTER MAP
+  localparam int unsigned RegId = 'h000;
+  localparam int unsigned RegParam0 = 'h004;
+  localparam int unsigned RegParam1 = 'h008;
+  localparam int unsigned RegParam2 = 'h00C;
+  localparam int unsigned RegCtrl = 'h010;
+  localparam int unsigned RegCmd = 'h014;
+  localparam int unsigned RegStatus = 'h018;
+  localparam int unsigned RegErr = 'h01C;
+  localparam int unsigned RegIrqStatus = 'h020;
+  localparam int unsigned RegIrqEnable = 'h024;
+  localparam int unsigned RegOvrCh = 'h030;
+  localparam int unsigned RegCntFrames = 'h040;
+  localparam int unsigned RegCntShots = 'h044;
+  localparam int unsigned RegCntOverrun = 'h048;
+  localparam int unsigned RegCntDropped = 'h04C;
+  localparam int unsigned RegWdog = 'h064;
+  localparam int unsigned RegTxList = 'h100;
+  localparam int unsigned RegStart = 'h104;
+  localparam int unsigned RegLength = 'h108;
+  localparam int unsigned RegT0 = 'h10C;
+  localparam int unsigned RegGridNx = 'h110;
+  localparam int unsigned RegGridNz = 'h114;
+  localparam int unsigned RegPitchM = 'h118;
+  localparam int unsigned RegXOff = 'h11C;
+  localparam int unsigned RegZ0 = 'h120;
+  localparam int unsigned RegDx = 'h124;
+  localparam int unsigned RegDz = 'h128;
+  localparam int unsigned RegAperture = 'h12C;
+  localparam int unsigned RegOutShift = 'h130;
+  localparam int unsigned RegFireWidth = 'h134;
+  localparam int unsigned RegShotPeriod = 'h138;
+  localparam int unsigned RegDcShift = 'h13C;
+  localparam int unsigned RegRxWeight = 'h400;
+  localparam int unsigned RegTxWeight = 'h600;
+  localparam int unsigned RegGainTrim = 'h800;
+  localparam int unsigned RegHilbert = 'hA00;
+
+  localparam int unsigned CtrlTrigExt = 'h1;
+  localparam int unsigned CtrlContinuous = 'h2;
+  localparam int unsigned CtrlTrigOutEn = 'h4;
+  localparam int unsigned CmdArm = 'h1;
+  localparam int unsigned CmdDisarm = 'h2;
+  localparam int unsigned CmdAbort = 'h4;
+  localparam int unsigned CmdCommit = 'h8;
+  localparam int unsigned StatusArmed = 'h1;
+  localparam int unsigned StatusPhase = 'h6;
+  localparam int unsigned StatusInFrame = 'h8;
+  localparam int unsigned StatusCommitPending = 'h10;
+  localparam int unsigned StatusOutEmpty = 'h20;
+  localparam int unsigned ErrStrobe = 'h1;
+  localparam int unsigned ErrOverrange = 'h2;
+  localparam int unsigned ErrWdog = 'h4;
+  localparam int unsigned ErrCommitRefused = 'h8;
+  localparam int unsigned ErrArmRefused = 'h10;
+  localparam int unsigned IrqFrameEnd = 'h1;
+  localparam int unsigned IrqError = 'h2;
+  localparam int unsigned IrqOverrun = 'h4;
+  localparam int unsigned IrqDrop = 'h8;
+  localparam int unsigned IrqCommit = 'h10;
+  localparam int unsigned IrqAbortEnd = 'h20;
+  localparam int UserTruncated = 8;
+
+  localparam int RespOkay = 0;
+  localparam int RespSlverr = 2;
+
+  // Frame settings as the testbench writes them
+  typedef struct {
+    int tx_first;
+    int tx_count;
+    int tx_stride;
+    int start;
+    int length;
+    int t0;
+    int nx;
+    int nz;
+    int pitch_m;
+    int x_off;
+    int z0;
+    int dx;
+    int dz;
+    int aperture;
+    int out_shift;
+    int fire_width;
+    int unsigned shot_period;
+    int dc_shift;
+  } grid_t;
+
+  // Echo of one point reflector, placed at a pixel of the grid
+  typedef struct {
+    bit   on;
+    int   column;
+    int   row;
+    int   amplitude;  // ADC counts
+  } reflector_t;
+
+  class npa_tfm_env;
+    virtual npa_tfm_tb_if vif;
+    chandle model;
+    string test_name;
+    int seed;
+    int nch;
+    int cps;
+    int adc_w;
+    int ascan_depth;
+    int npix_max;
+
+    // Settings written and committed by the testbench
+    grid_t grid;
+    grid_t active;
+    int unsigned ctrl;
+
+    // Time base
+    longint cycle;
+    longint wall;
+    longint strobe_wall[16];
+    longint last_strobe_cycle;
+    int accepted_edges;
+
+    // ADC driver
+    bit adc_run;
+    int adc_phase;
+    bit adc_constant;
+    int constant_value;
+    int noise_amplitude;
+    int dc_offset[MaxNch];
+    int wavelet[32];
+    reflector_t reflector;
+    longint arrival[MaxNch];
+    longint early_strobe_at;   // a strobe one cycle after the first regular strobe from here
+    longint forced_strobe_at;  // a strobe in exactly this cycle
+    bit strobe_driven_q;
+    int ovr_channel;
+    int first_strobe_boost;  // added to wall index 0 of every channel
+    longint ovr_at_wall;
+
+    // Pulser monitor
+    logic [MaxNch-1:0] fire_q;
+    longint fire_start;
+    int fire_element;
+    int fire_cycles;
+    longint fires;
+    longint fire_cycle_log[$];
+    longint trig_in_cycle;
+    bit trig_q;
+
+    // Image stream sink and monitor
+    int ready_percent;
+    int ready_force;  // -1 follows ready_percent and the stall window
+    longint stall_from;
+    longint stall_until;
+    longint beats_seen;
+    longint frames_seen;
+    longint closing_seen;
+    longint last_beat_cycle;
+    longint frame_end_cycle[$];
+    int beats_in_frame;
+
+    // Register port monitor
+    int unsigned aw_addr;
+    int unsigned w_data;
+    bit [3:0] w_strb;
+    bit aw_done;
+    bit w_done;
+    bit bvalid_q;
+    int write_resp_model;
+    int unsigned ar_addr;
+    bit ar_done;
+    bit rvalid_q;
+    int unsigned read_data_model;
+    int read_resp_model;
+    int axi_skew;
+
+    int errors;
+    longint cycle_limit;
+
+    function new(virtual npa_tfm_tb_if vif, string test_name, int seed, int nch, int cps, int adc_w,
+                 int ascan_depth, int npix_max);
+      this.vif = vif;
+      this.test_name = test_name;
+      this.seed = seed;
+      this.nch = nch;
+      this.cps = cps;
+      this.adc_w = adc_w;
+      this.ascan_depth = ascan_depth;
+      this.npix_max = npix_max;
+      model = npa_tfm_model_new(nch, cps, adc_w, ascan_depth, npix_max);
+      if (model == null) $fatal(1, "the model refused the build parameters");
+      for (int n = 0; n < 32; n++) begin
+        real phase;
+        phase = real'(n - 16);
+        wavelet[n] = int'(1000.0 * $cos(0.8 * phase) * $exp(-phase * phase / 30.0));
+      end
+      for (int c = 0; c < MaxNch; c++) dc_offset[c] = 0;
+      noise_amplitude = 8;
+      ready_percent = 100;
+      ready_force = -1;
+      cycle_limit = 2_000_000;
+      early_strobe_at = -1;
+      forced_strobe_at = -1;
+      ovr_at_wall = -1;
+      clear_state();
+      grid = default_grid();
+      active = grid;
+    endfunction
+
+    function grid_t default_grid();
+      grid_t g;
+      g.tx_first = 0;
+      g.tx_count = nch;
+      g.tx_stride = 1;
+      g.start = 0;
+      g.length = ascan_depth;
+      g.t0 = 0;
+      g.nx = 16;
+      g.nz = 16;
+      g.pitch_m = 1;
+      g.x_off = 0;
+      g.z0 = 0;
+      g.dx = 1024;
+      g.dz = 1024;
+      g.aperture = 4095;
+      g.out_shift = 0;
+      g.fire_width = 8;
+      g.shot_period = 0;
+      g.dc_shift = 0;
+      return g;
+    endfunction
+
+    // State that a reset of the block clears
+    function void clear_state();
+      wall = 0;
+      for (int n = 0; n < 16; n++) strobe_wall[n] = -1;
+      last_strobe_cycle = -100;
+      fire_q = '0;
+      fire_cycles = 0;
+      fire_start = -1;
+      trig_q = 1'b0;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+      ar_done = 1'b0;
+      bvalid_q = 1'b0;
+      rvalid_q = 1'b0;
+      beats_in_frame = 0;
+      for (int c = 0; c < MaxNch; c++) arrival[c] = -1000;
+      grid = default_grid();
+      active = grid;
+      ctrl = 0;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("%s: cycle %0d: %s", test_name, cycle, text);
+      if (errors >= 20) $fatal(1, "%s: too many failures", test_name);
+    endfunction
+
+    // PROCESSES
+    task start();
+      fork
+        monitor_loop();
+        adc_loop();
+        sink_loop();
+      join_none
+    endtask
+
+    task monitor_loop();
+      forever begin
+        @(posedge vif.clk);
+        monitor_cycle();
+      end
+    endtask
+
+    // MONITOR
+    // Runs at every rising edge on the values of the cycle just ended. A strobe
+    // goes to the model ahead of a register access of the same cycle.
+    function void monitor_cycle();
+      int adc[128];
+      int ovr[128];
+      bit accepted;
+      cycle++;
+      if (cycle > cycle_limit) $fatal(1, "%s: time-out after %0d cycles", test_name, cycle);
+
+      if (!vif.rst_n) begin
+        if (accepted_edges != 0 || cycle == 1) begin
+          npa_tfm_model_reset(model);
+          clear_state();
+        end
+        accepted_edges = 0;
+      end
+      accepted = vif.rst_n && vif.reset_edges >= 2;
+      if (!accepted) return;
+      accepted_edges++;
+
+      // ADC port
+      strobe_wall[cycle % 16] = -1;
+      if (vif.adc_strobe === 1'b1) begin
+        if (cycle - last_strobe_cycle < cps) npa_tfm_model_strobe_too_soon(model);
+        for (int c = 0; c < 128; c++) begin
+          adc[c] = c < nch ? int'(vif.adc_data[c]) & ((1 << adc_w) - 1) : 0;
+          ovr[c] = c < nch ? int'(vif.adc_ovr[c]) : 0;
+        end
+        npa_tfm_model_strobe(model, adc, ovr);
+        strobe_wall[cycle % 16] = wall;
+        last_strobe_cycle = cycle;
+        wall++;
+      end
+
+      monitor_pulser();
+      monitor_stream();
+      monitor_axi();
+    endfunction
+
+    function void monitor_pulser();
+      logic [MaxNch-1:0] now;
+      now = vif.fire;
+      if (now != '0 && fire_q == '0) begin
+        longint fire_index;
+        fire_element = -1;
+        for (int c = 0; c < nch; c++) if (now[c]) fire_element = c;
+        fire_index = strobe_wall[(cycle - FireToStrobe) % 16];
+        fire_start = cycle;
+        fire_cycles = 0;
+        fires++;
+        fire_cycle_log.push_back(cycle);
+        if (fire_index < 0) begin
+          fail($sformatf("element %0d fired with no strobe %0d cycles before", fire_element,
+                         FireToStrobe));
+        end else begin
+          npa_tfm_model_fire(model, fire_element, fire_index);
+          place_echo(fire_element, fire_index);
+        end
+      end
+      if (now != '0) begin
+        fire_cycles++;
+        if (now != fire_q && fire_q != '0) fail("the firing element changed within one fire");
+      end
+      if (now == '0 && fire_q != '0 && fire_cycles != active.fire_width) begin
+        fail($sformatf("fire lasted %0d cycles, FIRE_WIDTH %0d", fire_cycles, active.fire_width));
+      end
+      fire_q = now;
+
+      // Trigger out follows the fire for 16 cycles when enabled.
+      if (fire_start >= 0) begin
+        bit expected;
+        expected = (ctrl & CtrlTrigOutEn) != 0 && cycle - fire_start < TrigOutCycles;
+        if (vif.trig_out !== expected) begin
+          fail($sformatf("trig_o %b, expected %b at %0d cycles after the fire", vif.trig_out,
+                         expected, cycle - fire_start));
+        end
+      end else if (vif.trig_out !== 1'b0) begin
+        fail("trig_o high with no fire");
+      end
+      if (vif.trig_in === 1'b1 && !trig_q) trig_in_cycle = cycle;
+      trig_q = vif.trig_in === 1'b1;
+    endfunction
+
+    function void monitor_stream();
+      longint expected_data;
+      int expected_user;
+      int expected_last;
+      int frame;
+      int beat;
+      int result;
+      if (!(vif.img_tvalid === 1'b1 && vif.img_tready === 1'b1)) return;
+      result = npa_tfm_model_check_beat(model, longint'(vif.img_tdata), int'(vif.img_tuser),
+                                        int'(vif.img_tlast), expected_data, expected_user,
+                                        expected_last, frame, beat);
+      beats_seen++;
+      beats_in_frame++;
+      last_beat_cycle = cycle;
+      if (result != 0) begin
+        fail($sformatf({"image beat %0d of frame %0d (%0d beats into it): expected tdata %h tuser %h ",
+                        "tlast %0d, seen tdata %h tuser %h tlast %0d"}, beats_seen, frame,
+                       beats_in_frame - 1, expected_data, expected_user, expected_last,
+                       vif.img_tdata, vif.img_tuser, vif.img_tlast));
+      end
+      if (vif.img_tlast === 1'b1) begin
+        frames_seen++;
+        if (int'(vif.img_tuser) == UserTruncated && vif.img_tdata == '0) closing_seen++;
+        frame_end_cycle.push_back(cycle);
+        beats_in_frame = 0;
+      end
+    endfunction
+
+    // A write reaches the model in the cycle its BVALID rises, a read in the
+    // cycle its RVALID rises.
+    function void monitor_axi();
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+        if (aw_done) fail("a second write address taken before the first write was served");
+        aw_addr = int'(vif.awaddr);
+        aw_done = 1'b1;
+      end
+      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+        if (w_done) fail("a second write data beat taken before the first write was served");
+        w_data = vif.wdata;
+        w_strb = vif.wstrb;
+        w_done = 1'b1;
+      end
+      if (vif.bvalid === 1'b1 && !bvalid_q) begin
+        if (!(aw_done && w_done)) begin
+          fail("BVALID with no write address and data taken");
+        end else begin
+          write_resp_model = npa_tfm_model_axi_write(model, int'(aw_addr), int'(w_data), int'(w_strb));
+          if (int'(vif.bresp) != write_resp_model) begin
+            fail($sformatf("write %h data %h strobes %b: expected BRESP %0d, seen %0d", aw_addr,
+                           w_data, w_strb, write_resp_model, vif.bresp));
+          end
+        end
+        aw_done = 1'b0;
+        w_done = 1'b0;
+      end
+      bvalid_q = vif.bvalid === 1'b1 && vif.bready !== 1'b1;
+      if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
+        ar_addr = int'(vif.araddr);
+        ar_done = 1'b1;
+      end
+      if (vif.rvalid === 1'b1 && !rvalid_q) begin
+        int data;
+        if (!ar_done) fail("RVALID with no read address taken");
+        read_resp_model = npa_tfm_model_axi_read(model, int'(ar_addr), data);
+        read_data_model = data;
+        if (int'(vif.rresp) != read_resp_model) begin
+          fail($sformatf("read %h: expected RRESP %0d, seen %0d", ar_addr, read_resp_model,
+                         vif.rresp));
+        end
+        ar_done = 1'b0;
+      end
+      rvalid_q = vif.rvalid === 1'b1 && vif.rready !== 1'b1;
+    endfunction
+
+    // ADC DRIVER
+    // Noise, the echo of one point reflector, a DC offset per channel, and the
+    // overrange bit where a sample clips.
+    function void place_echo(int element, longint fire_index);
+      real depth;
+      real transmit;
+      if (!reflector.on) return;
+      depth = (real'(active.z0) + real'(reflector.row) * real'(active.dz)) / 1024.0;
+      transmit = lateral_delay(reflector.column - active.pitch_m * element, depth);
+      for (int c = 0; c < nch; c++) begin
+        real receive;
+        receive = lateral_delay(reflector.column - active.pitch_m * c, depth);
+        arrival[c] = fire_index + longint'(transmit + receive + real'(active.t0) / 1024.0);
+      end
+    endfunction
+
+    function real lateral_delay(int lattice, real depth);
+      real x;
+      x = (real'(active.x_off) + real'(lattice) * real'(active.dx)) / 1024.0;
+      return $sqrt(x * x + depth * depth);
+    endfunction
+
+    function void adc_word(int c, longint index, output logic [15:0] word, output logic over);
+      int top;
+      int value;
+      top = (1 << (adc_w - 1)) - 1;
+      if (adc_constant) begin
+        value = constant_value;
+      end else begin
+        value = dc_offset[c] + (index == 0 ? first_strobe_boost : 0);
+        if (noise_amplitude > 0) value += $urandom_range(2 * noise_amplitude) - noise_amplitude;
+        if (index - arrival[c] + 16 >= 0 && index - arrival[c] + 16 < 32) begin
+          value += wavelet[index-arrival[c]+16] * reflector.amplitude / 1000;
+        end
+      end
+      over = value > top || value < -top - 1;
+      if (value > top) value = top;
+      if (value < -top - 1) value = -top - 1;
+      if (c == ovr_channel && index == ovr_at_wall) over = 1'b1;
+      word = 16'(value);
+    endfunction
+
+    task adc_loop();
+      forever begin
+        @(negedge vif.clk);
+        drive_strobe();
+      end
+    endtask
+
+    function void drive_strobe();
+      bit strobe;
+      strobe = 1'b0;
+      if (adc_run) begin
+        strobe = adc_phase == 0;
+        adc_phase = (adc_phase + 1) % cps;
+      end
+      if (early_strobe_at >= 0 && cycle + 1 >= early_strobe_at && strobe_driven_q) begin
+        strobe = 1'b1;
+        early_strobe_at = -1;
+      forced_strobe_at = -1;
+      end
+      if (cycle + 1 == forced_strobe_at) begin
+        strobe = 1'b1;
+        adc_phase = 1 % cps;
+      end
+      strobe_driven_q = strobe;
+      vif.adc_strobe = strobe;
+      if (strobe) begin
+        for (int c = 0; c < nch; c++) begin
+          logic [15:0] word;
+          logic over;
+          adc_word(c, wall, word, over);
+          vif.adc_data[c] = word;
+          vif.adc_ovr[c] = over;
+        end
+      end else begin
+        vif.adc_ovr = '0;
+      end
+    endfunction
+
+    // IMAGE STREAM SINK
+    task sink_loop();
+      forever begin
+        @(negedge vif.clk);
+        if (ready_force >= 0) begin
+          vif.img_tready = ready_force[0];
+        end else if (cycle + 1 >= stall_from && cycle + 1 < stall_until) begin
+          vif.img_tready = 1'b0;
+        end else if (ready_percent >= 100) begin
+          vif.img_tready = 1'b1;
+        end else begin
+          vif.img_tready = $urandom_range(99) < ready_percent;
+        end
+      end
+    endtask
+
+    // REGISTER PORT DRIVER
+    // Returns a response of -1 when a reset cuts the transfer off.
+    task axi_write_raw(input int unsigned addr, input int unsigned data, input bit [3:0] strb,
+                       output int resp);
+      bit aw_taken;
+      bit w_taken;
+      int wait_cycles;
+      @(negedge vif.clk);
+      vif.awaddr = 12'(addr);
+      vif.wdata = data;
+      vif.wstrb = strb;
+      vif.bready = 1'b1;
+      vif.awvalid = axi_skew >= 0;
+      vif.wvalid = axi_skew <= 0;
+      aw_taken = 1'b0;
+      w_taken = 1'b0;
+      wait_cycles = 0;
+      resp = -1;
+      while (!(aw_taken && w_taken)) begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) break;
+        if (vif.awvalid && vif.awready) aw_taken = 1'b1;
+        if (vif.wvalid && vif.wready) w_taken = 1'b1;
+        @(negedge vif.clk);
+        wait_cycles++;
+        if (aw_taken) vif.awvalid = 1'b0;
+        if (w_taken) vif.wvalid = 1'b0;
+        if (!aw_taken && wait_cycles >= -axi_skew) vif.awvalid = 1'b1;
+        if (!w_taken && wait_cycles >= axi_skew) vif.wvalid = 1'b1;
+        if (wait_cycles > 1000) $fatal(1, "%s: write %h not taken", test_name, addr);
+      end
+      vif.awvalid = 1'b0;
+      vif.wvalid = 1'b0;
+      if (!vif.rst_n) return;
+      wait_cycles = 0;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) break;
+        if (vif.bvalid && vif.bready) begin
+          resp = int'(vif.bresp);
+          break;
+        end
+        if (++wait_cycles > 1000) $fatal(1, "%s: no write response for %h", test_name, addr);
+      end
+      @(negedge vif.clk);
+      vif.bready = 1'b0;
+    endtask
+
+    task axi_read_raw(input int unsigned addr, output int unsigned data, output int resp);
+      int wait_cycles;
+      @(negedge vif.clk);
+      vif.araddr = 12'(addr);
+      vif.arvalid = 1'b1;
+      vif.rready = 1'b1;
+      resp = -1;
+      data = 0;
+      wait_cycles = 0;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) break;
+        if (vif.arready) break;
+        if (++wait_cycles > 1000) $fatal(1, "%s: read %h not taken", test_name, addr);
+      end
+      @(negedge vif.clk);
+      vif.arvalid = 1'b0;
+      if (!vif.rst_n) begin
+        vif.rready = 1'b0;
+        return;
+      end
+      wait_cycles = 0;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) break;
+        if (vif.rvalid && vif.rready) begin
+          data = vif.rdata;
+          resp = int'(vif.rresp);
+          break;
+        end
+        if (++wait_cycles > 1000) $fatal(1, "%s: no read data for %h", test_name, addr);
+      end
+      @(negedge vif.clk);
+      vif.rready = 1'b0;
+    endtask
+
+    // Write and expect the response the specification gives; the monitor also
+    // compares it with the model.
+    task wr(input int unsigned addr, input int unsigned data, input bit [3:0] strb = 4'hF,
+            input int expect_resp = RespOkay);
+      int resp;
+      axi_write_raw(addr, data, strb, resp);
+      if (resp != expect_resp) begin
+        fail($sformatf("write %h data %h strobes %b: expected response %0d, seen %0d", addr, data,
+                       strb, expect_resp, resp));
+      end
+    endtask
+
+    task rd(input int unsigned addr, output int unsigned data, input int expect_resp = RespOkay);
+      int resp;
+      axi_read_raw(addr, data, resp);
+      if (resp != expect_resp) begin
+        fail($sformatf("read %h: expected response %0d, seen %0d", addr, expect_resp, resp));
+      end
+    endtask
+
+    // Read and compare with the model under a mask.
+    task rd_model(input int unsigned addr, input int unsigned mask = 32'hFFFF_FFFF);
+      int unsigned data;
+      int resp;
+      axi_read_raw(addr, data, resp);
+      if ((data & mask) != (read_data_model & mask)) begin
+        fail($sformatf("read %h: expected %h, seen %h (mask %h)", addr, read_data_model & mask,
+                       data & mask, mask));
+      end
+    endtask
+
+    task rd_expect(input int unsigned addr, input int unsigned expected,
+                   input int unsigned mask = 32'hFFFF_FFFF);
+      int unsigned data;
+      rd(addr, data);
+      if ((data & mask) != (expected & mask)) begin
+        fail($sformatf("read %h: expected %h, seen %h (mask %h)", addr, expected & mask,
+                       data & mask, mask));
+      end
+    endtask
+
+    task wait_cycles(int count);
+      repeat (count) @(posedge vif.clk);
+    endtask
+
+    // SETTINGS
+    task write_grid(grid_t g);
+      wr(RegTxList, (g.tx_first & 'hFF) | (g.tx_count & 'hFF) << 8 | (g.tx_stride & 'hFF) << 16);
+      wr(RegStart, g.start);
+      wr(RegLength, g.length);
+      wr(RegT0, g.t0 & 'hFFFFFF);
+      wr(RegGridNx, g.nx);
+      wr(RegGridNz, g.nz);
+      wr(RegPitchM, g.pitch_m);
+      wr(RegXOff, g.x_off & 'hFFFFFF);
+      wr(RegZ0, g.z0);
+      wr(RegDx, g.dx);
+      wr(RegDz, g.dz);
+      wr(RegAperture, g.aperture);
+      wr(RegOutShift, g.out_shift);
+      wr(RegFireWidth, g.fire_width);
+      wr(RegShotPeriod, g.shot_period);
+      wr(RegDcShift, g.dc_shift);
+      grid = g;
+    endtask
+
+    // Commit while idle; the testbench keeps its copy of the active settings.
+    task commit(bit expect_refused = 1'b0);
+      int unsigned err;
+      wr(RegErr, ErrCommitRefused);
+      wr(RegCmd, CmdCommit);
+      wait_cycles(2);
+      rd(RegErr, err);
+      if (((err & ErrCommitRefused) != 0) != expect_refused) begin
+        fail($sformatf("commit %s, expected it %s", (err & ErrCommitRefused) ? "refused" : "applied",
+                       expect_refused ? "refused" : "applied"));
+      end
+      if (!expect_refused) active = grid;
+      wr(RegErr, ErrCommitRefused);
+    endtask
+
+    task set_ctrl(int unsigned value);
+      wr(RegCtrl, value);
+      ctrl = value;
+    endtask
+
+    task arm();
+      wr(RegCmd, CmdArm);
+    endtask
+
+    // Shortest shot period of the specification, or -1 while its constants are open
+    function longint shot_min(grid_t g);
+      longint row;
+      row = g.nx > g.pitch_m * (nch - 1) + 1 ? g.nx : g.pitch_m * (nch - 1) + 1;
+      if (TCap < 0 || TProcLast < 0) return -1;
+      return SetupCycles + cps + longint'(g.start + g.length - 1 + HilbertDelay) * cps + TCap +
+             longint'(g.nz) * row + TProcLast;
+    endfunction
+
+    // A period that no shot of these settings reaches, for frames that are not
+    // about timing.
+    function int unsigned relaxed_period(grid_t g);
+      longint row;
+      row = g.nx > g.pitch_m * (nch - 1) + 1 ? g.nx : g.pitch_m * (nch - 1) + 1;
+      return int'(SetupCycles + 2 * cps + longint'(g.start + g.length + HilbertDelay) * cps +
+                  longint'(g.nz) * row + 2000);
+    endfunction
+
+    // External trigger: trig_i high for four cycles.
+    task ext_trigger();
+      @(negedge vif.clk);
+      vif.trig_in = 1'b1;
+      repeat (4) @(negedge vif.clk);
+      vif.trig_in = 1'b0;
+    endtask
+
+    // WAITS
+    task wait_frames(longint count, longint limit = 1_000_000);
+      longint target;
+      longint deadline;
+      target = frames_seen + count;
+      deadline = cycle + limit;
+      while (frames_seen < target) begin
+        @(posedge vif.clk);
+        if (cycle > deadline) begin
+          fail($sformatf("%0d frames seen of %0d expected", frames_seen - target + count, count));
+          return;
+        end
+      end
+    endtask
+
+    task wait_fires(longint count, longint limit = 1_000_000);
+      longint target;
+      longint deadline;
+      target = fires + count;
+      deadline = cycle + limit;
+      while (fires < target) begin
+        @(posedge vif.clk);
+        if (cycle > deadline) begin
+          fail($sformatf("%0d fires seen of %0d expected", fires - target + count, count));
+          return;
+        end
+      end
+    endtask
+
+    // The stream has drained and the engine is idle.
+    task drain(longint limit = 400_000);
+      int unsigned status;
+      longint deadline;
+      deadline = cycle + limit;
+      forever begin
+        rd(RegStatus, status);
+        if ((status & (StatusInFrame | StatusPhase)) == 0 && (status & StatusOutEmpty) != 0 &&
+            npa_tfm_model_beats_outstanding(model) == 0) break;
+        if (cycle > deadline) begin
+          fail($sformatf("not idle after %0d cycles: STATUS %h, %0d beats outstanding", limit,
+                         status, npa_tfm_model_beats_outstanding(model)));
+          break;
+        end
+        wait_cycles(16);
+      end
+      npa_tfm_model_settle(model);
+    endtask
+
+    // Counters, error and interrupt bits, compared with the model once idle
+    task check_quiet_state();
+      rd_model(RegCntFrames);
+      rd_model(RegCntShots);
+      rd_model(RegCntDropped);
+      rd_model(RegErr, ErrCommitRefused | ErrArmRefused | ErrOverrange | ErrWdog);
+      rd_model(RegIrqStatus, IrqFrameEnd | IrqDrop | IrqCommit | IrqAbortEnd | IrqError);
+      rd_model(RegStatus, StatusArmed | StatusInFrame | StatusOutEmpty | 32'hFF_0000);
+      rd_model(RegOvrCh);
+      if (vif.irq !== 1'(npa_tfm_model_irq(model))) begin
+        fail($sformatf("irq_o %b, expected %0d", vif.irq, npa_tfm_model_irq(model)));
+      end
+    endtask
+
+    task release_reset();
+      @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+    endtask
+
+    // The stream and the pulser go quiet at once, before the next edge.
+    task assert_reset();
+      @(negedge vif.clk);
+      vif.rst_n = 1'b0;
+      vif.awvalid = 1'b0;
+      vif.wvalid = 1'b0;
+      vif.arvalid = 1'b0;
+      vif.trig_in = 1'b0;
+      #0.1;
+      if (vif.img_tvalid !== 1'b0 || vif.fire !== '0) begin
+        fail("TVALID or a fire strobe still high after the reset was asserted");
+      end
+    endtask
+
+    // Reset, then wait for the synchronized reset to end.
+    task reset_block(int hold = 4);
+      assert_reset();
+      repeat (hold) @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+      repeat (3) @(posedge vif.clk);
+    endtask
+
+    // Every check of the run, then the verdict line.
+    task finish();
+      int problems;
+      problems = npa_tfm_model_problems(model);
+      if (problems != 0) fail($sformatf("%0d faults of the event sequence in the model", problems));
+      if (npa_tfm_model_beats_outstanding(model) != 0) begin
+        fail($sformatf("%0d predicted beats never left", npa_tfm_model_beats_outstanding(model)));
+      end
+      if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+      else $display("FAIL %s seed %0d, %0d failures", test_name, seed, errors);
+      npa_tfm_model_free(model);
+      $finish;
+    endtask
+  endclass
+
+endpackage
