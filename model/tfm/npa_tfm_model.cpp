@@ -353,10 +353,10 @@ void Model::commit_now() {
   commit_pending_ = false;
   if (check_grid(config_, shadow_).empty()) {
     active_ = shadow_;
-    set_irq(kIrqCommit);
   } else {
     set_error(kErrCommitRefused);
   }
+  set_irq(kIrqCommit);
   if (arm_pending_) {
     arm_pending_ = false;
     arm_now();

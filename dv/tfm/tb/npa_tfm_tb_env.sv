@@ -10,7 +10,8 @@ package npa_tfm_tb_env_pkg;
   localparam int FifoBeats = 512;
 
   // Pipeline constants of the processing schedule, -1 while the specification
-  // leaves them open.
+  // leaves them open. D_SETUP is ceil(log2 NCH) + 30.
+  localparam int DSetupBase = 30;
   localparam int TCap = -1;
   localparam int TProc = -1;
   localparam int TProcLast = -1;
@@ -718,10 +719,14 @@ package npa_tfm_tb_env_pkg;
     // Shortest shot period of the specification, or -1 while its constants are open
     function longint shot_min(grid_t g);
       longint row;
+      longint capture;
+      longint prefill;
       row = g.nx > g.pitch_m * (nch - 1) + 1 ? g.nx : g.pitch_m * (nch - 1) + 1;
       if (TCap < 0 || TProcLast < 0) return -1;
-      return SetupCycles + cps + longint'(g.start + g.length - 1 + HilbertDelay) * cps + TCap +
-             longint'(g.nz) * row + TProcLast;
+      capture = longint'(g.start + g.length - 1 + HilbertDelay) * cps + TCap;
+      prefill = $clog2(nch) + DSetupBase + g.pitch_m * (nch - 1) + 1;
+      return SetupCycles + cps + (capture > prefill ? capture : prefill) + longint'(g.nz - 1) * row +
+             g.nx + TProcLast;
     endfunction
 
     // A period that no shot of these settings reaches, for frames that are not

@@ -158,6 +158,7 @@ void test_commit_and_arm() {
   CHECK_EQ(model.axi_write(kRegGridNx, 32, 0xF), kRespOkay);
   CHECK_EQ(model.axi_write(kRegCmd, kCmdCommit, 0xF), kRespOkay);
   CHECK_EQ(read(model, kRegErr), kErrCommitRefused);
+  CHECK_EQ(read(model, kRegIrqStatus), kIrqCommit | kIrqError);
   CHECK_EQ(model.active().length, 2048);
   CHECK_EQ(model.active().nx, 16);
   CHECK_EQ(read(model, kRegLength), 66u);
