@@ -613,6 +613,15 @@ BeatCheck Model::check_beat(const Beat& seen, Beat* expected, std::string* reaso
   return BeatCheck::kUnexpected;
 }
 
+bool Model::pop_beat(Beat* beat) {
+  settle();
+  if (frames_.empty() || !frames_.front().complete) return false;
+  Frame& frame = frames_.front();
+  *beat = frame.beats[stream_position_];
+  if (++stream_position_ == frame.beats.size()) resolve_front(false);
+  return true;
+}
+
 int Model::beats_outstanding() const {
   int outstanding = 0;
   bool front = true;

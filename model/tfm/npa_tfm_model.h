@@ -261,6 +261,10 @@ class Model {
 
   // Image stream: compare one seen beat with the prediction.
   BeatCheck check_beat(const Beat& seen, Beat* expected, std::string* reason);
+  // Image stream without a design: the next predicted beat of a whole frame, in
+  // stream order. A frame cut short counts as dropped. Returns false when no
+  // finished frame waits.
+  bool pop_beat(Beat* beat);
   // Beats still expected; a cut frame counts only its closing beat.
   int beats_outstanding() const;
   // With the engine idle and the stream drained, a cut frame with no beat seen

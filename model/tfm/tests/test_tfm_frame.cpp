@@ -232,6 +232,21 @@ void test_frame_against_reference() {
                                     static_cast<uint64_t>(expected[6]) << 32 |
                                     static_cast<uint64_t>(expected[7]) << 48);
 
+  // Popped beats follow the frame, and nothing waits after it.
+  {
+    Model copy = model;
+    Beat beat;
+    size_t popped = 0;
+    bool same = true;
+    while (copy.pop_beat(&beat)) {
+      same = same && popped < frame.beats.size() && beat.data == frame.beats[popped].data &&
+             beat.user == frame.beats[popped].user && beat.last == frame.beats[popped].last;
+      ++popped;
+    }
+    CHECK_EQ(popped, frame.beats.size());
+    CHECK(same);
+  }
+
   // The stream drains the frame.
   std::string reason;
   Beat seen_expected;
