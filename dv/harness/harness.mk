@@ -20,7 +20,7 @@ HARNESS_DEFAULT := n64_b4_c4_a12_d1024_l256
 HARNESS_DEFAULT_ARGS := NCH=64 NBEAM=4 CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 NLAW=256
 
 # SCENE TESTS
-SCENES ?= $(basename $(notdir $(wildcard $(HARNESS_ROOT)/dv/tests/cases/*.scene)))
+SCENES ?= $(filter-out tfm_%,$(basename $(notdir $(wildcard $(HARNESS_ROOT)/dv/tests/cases/*.scene))))
 SCENE_DIR := $(BUILD_DIR)/scenes
 SCENE_NONORM_DIR := $(BUILD_DIR)/scenes-nonorm
 SCENE_JOBS ?= $(shell nproc)

@@ -215,6 +215,8 @@ void apply(Scene& scene, const std::string& key, const std::string& value) {
   } else if (key == "ready") {
     scene.ready_record = number(words[0]);
     scene.ready_gate = words.size() > 1 ? number(words[1]) : scene.ready_record;
+  } else if (key.compare(0, 4, "tfm.") == 0 && key.size() > 4) {
+    scene.tfm[key.substr(4)] = value;
   } else if (key == "seed") {
     scene.seed = static_cast<uint64_t>(integer(value));
   } else {
@@ -265,7 +267,7 @@ Scene load_scene(const std::string& path) {
   if (scene.ready_record <= 0 || scene.ready_record > 1 || scene.ready_gate <= 0 || scene.ready_gate > 1) {
     throw std::runtime_error(path + ": ready must lie in (0, 1]");
   }
-  if (!scene.law_sets.count(scene.laws)) throw std::runtime_error(path + ": no law set " + scene.laws);
+  if (scene.tfm.empty() && !scene.law_sets.count(scene.laws)) throw std::runtime_error(path + ": no law set " + scene.laws);
   return scene;
 }
 

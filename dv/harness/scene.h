@@ -78,6 +78,9 @@ struct Scene {
   std::vector<double> levels{0.0};  // echo level steps in dB, the first is the scene's own
 
   std::vector<Reflector> reflectors;
+
+  // TFM grid and frame settings, keys given as tfm.NAME; a scene with any of them needs no law set
+  std::map<std::string, std::string> tfm;
 };
 
 // Throws std::runtime_error with the file and line of the first fault.
