@@ -63,3 +63,5 @@ synth: | $(BUILD_DIR)
 
 clean:
 	rm -rf build
+
+include dv/tfm/harness/harness.mk

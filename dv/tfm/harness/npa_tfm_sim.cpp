@@ -551,6 +551,7 @@ int run(const Options& options) {
     if (bench.faults().empty()) checks.pass();
   }
 
+  for (const std::string& problem : model.problems()) checks.fail("model: " + problem);
   check_fires(recorder, frame, checks);
   const std::vector<Beat>& engine = options.model_only ? model_beats : design_beats;
   const std::vector<std::vector<Beat>> engine_frames = split_frames(engine);

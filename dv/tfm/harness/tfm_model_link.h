@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <memory>
+#include <string>
 #include <vector>
 
 #include "tfm_bench.h"
@@ -16,10 +17,12 @@ class ModelLink {
   explicit ModelLink(const Build& build);
   ~ModelLink();
 
-  void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
+  int write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
+  uint32_t read(uint32_t addr, int* resp = nullptr);
   void strobe(const std::vector<int>& adc, const std::vector<int>& ovr);
   void fire(int element, uint64_t wall);
   bool pop(Beat* beat);
+  const std::vector<std::string>& problems() const;
 
  private:
   struct State;
