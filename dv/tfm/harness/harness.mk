@@ -15,7 +15,10 @@ TFM_SIM_JOBS ?= 4
 TFM_SIM_DEFAULT := tfm_n64_c4_a12_d2048_p65536
 
 # SCENE TESTS
-TFM_SCENES ?= $(basename $(notdir $(wildcard dv/tests/cases/tfm_*.scene)))
+# The full scenes need the default build's 64 channels and 2,048 samples; other
+# builds run the sixteen-element corner scenes.
+TFM_SCENES_ALL := $(basename $(notdir $(wildcard dv/tests/cases/tfm_*.scene)))
+TFM_SCENES ?= $(if $(filter $(TFM_SIM_DEFAULT),$(CONFIG)),$(TFM_SCENES_ALL),$(filter tfm_corner_%,$(TFM_SCENES_ALL)))
 TFM_SCENE_DIR := $(BUILD_DIR)/tfm_scenes
 TFM_SCENE_MODEL_DIR := $(BUILD_DIR)/tfm_scenes_model
 TFM_SCENE_JOBS ?= 4

@@ -518,22 +518,15 @@ int run(const Options& options) {
     checks.check((bench.read(kErr) & kErrCommitRefused) == 0, "the commit was refused");
 
     const uint64_t budget = uint64_t(frame.tx_count) * shot_period * 4 + 200000;
-    size_t ends = 0;
     for (int f = 0; f < frame.frames; f++) {
       bench.write(kCmd, kCmdArm);
       model.write(kCmd, kCmdArm);
       const uint64_t limit = bench.cycle() + budget;
-      while (bench.cycle() < limit) {
+      while (bench.cycle() < limit && bench.frames_ended() <= uint64_t(f)) {
         bench.tick();
         while (model.pop(&beat)) model_beats.push_back(beat);
-        size_t lasts = 0;
-        for (const Beat& seen : bench.beats()) lasts += seen.last;
-        if (lasts > ends) break;
       }
-      ends++;
-      size_t lasts = 0;
-      for (const Beat& seen : bench.beats()) lasts += seen.last;
-      if (lasts < ends) {
+      if (bench.frames_ended() <= uint64_t(f)) {
         checks.fail("frame " + std::to_string(f) + " did not end within " + std::to_string(budget) + " cycles");
         break;
       }

@@ -252,6 +252,7 @@ void RtlBench::tick() {
   }
   if (valid && ready_now_) {
     beats_.push_back(beat);
+    frames_ended_ += beat.last;
     held_ = false;
   } else {
     held_ = valid;

@@ -62,6 +62,7 @@ class RtlBench {
   uint64_t cycle() const { return cycle_; }
   bool irq() const { return irq_; }
   const std::vector<Beat>& beats() const { return beats_; }
+  uint64_t frames_ended() const { return frames_ended_; }
   const std::vector<Fire>& fires() const { return fires_; }
   const std::vector<std::string>& faults() const { return faults_; }
 
@@ -107,6 +108,7 @@ class RtlBench {
   bool held_ = false;
   Beat held_beat_;
   std::vector<Beat> beats_;
+  uint64_t frames_ended_ = 0;
 
   std::vector<std::string> faults_;
 };

@@ -202,7 +202,8 @@ class Run:
 
 def error_db(engine, reference):
     rms = math.sqrt(float(np.mean((engine - reference) ** 2)))
-    return math.inf if rms == 0 else -20.0 * math.log10(rms / FULL_SCALE)
+    # An exact match is reported as 999 dB, so that the figure stays a number.
+    return 999.0 if rms == 0 else -20.0 * math.log10(rms / FULL_SCALE)
 
 
 def main():
@@ -265,15 +266,15 @@ def main():
                       f"pixel ({column}, {row}), largest ({peak_column}, {peak_row}), off by "
                       f"({offset[0]:+.2f}, {offset[1]:+.2f}) mm: {'HIT' if good else 'MISS'}")
 
+    if math.isinf(worst):
+        print("FAIL: no frame was measured")
+        sys.exit(1)
     print(f"tfm-error: {worst:.2f}")
     print(f"tfm-error-scipy: {worst_scipy:.2f}")
     print(f"tfm-loc-count: {located} {measured}")
     print(f"Image error: {worst:.1f} dB below full scale RMS against the double-precision TFM (target 66 dB), "
           f"{worst_scipy:.1f} dB against the scipy.signal.hilbert TFM (for information)")
     print(f"Location: {located} of {measured} point reflectors peak at their nearest pixel")
-    if run.info["frames"] < 1:
-        print("FAIL: the run holds no frame")
-        failures += 1
     sys.exit(1 if failures else 0)
 
 
