@@ -10,6 +10,8 @@ TFM_SIM_DEFINES := -DNPA_NCH=$(NCH) -DNPA_CPS=$(CLK_PER_SAMPLE) -DNPA_ADC_W=$(AD
                    -DNPA_ASCAN_DEPTH=$(ASCAN_DEPTH) -DNPA_NPIX_MAX=$(NPIX_MAX)
 TFM_SIM_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/model -I$(CURDIR)/model/tfm -I$(CURDIR)/dv/harness $(TFM_SIM_DEFINES)
 TFM_SIM_JOBS ?= 4
+TFM_SIM_MODEL_BIN := $(BUILD_DIR)/npa_tfm_sim_model
+TFM_SIM_MODEL_SRCS := $(filter-out %/tfm_bench.cpp,$(TFM_SIM_SRCS)) $(TFM_SIM_DIR)/tfm_bench_absent.cpp
 
 # The default build's binary is also placed at build/npa_tfm_sim.
 TFM_SIM_DEFAULT := tfm_n64_c4_a12_d2048_p65536
@@ -25,7 +27,7 @@ TFM_SCENE_JOBS ?= 4
 
 TEST_TARGETS += tfm-scene-test
 
-.PHONY: tfm-sim tfm-scene-test tfm-scene-model
+.PHONY: tfm-sim tfm-sim-model tfm-scene-test tfm-scene-model
 
 # The design is verilated once per change of the RTL; harness edits only
 # recompile the harness. Warnings are lint's business and would only stop the build here.
@@ -42,6 +44,13 @@ $(TFM_SIM_BIN): $(TFM_SIM_OBJ)/Vnpa_tfm_top.mk $(TFM_SIM_SRCS) $(TFM_SIM_HDRS) $
 	$(MAKE) --no-print-directory -C $(TFM_SIM_OBJ) -f Vnpa_tfm_top.mk -j $(TFM_SIM_JOBS) > $(TFM_SIM_OBJ)/build.log 2>&1 \
 	  || { tail -n 30 $(TFM_SIM_OBJ)/build.log; exit 1; }
 
+# The harness without the design, for --model-only runs.
+$(TFM_SIM_MODEL_BIN): $(TFM_SIM_MODEL_SRCS) $(TFM_SIM_HDRS) $(TFM_SIM_MODEL_LIB)
+	@mkdir -p $(@D)
+	g++ $(TFM_SIM_CFLAGS) -Wall -Wextra -I$(TFM_SIM_DIR) $(TFM_SIM_MODEL_SRCS) $(TFM_SIM_MODEL_LIB) -o $@
+
+tfm-sim-model: $(TFM_SIM_MODEL_BIN)
+
 tfm-sim: $(TFM_SIM_BIN)
 ifeq ($(CONFIG),$(TFM_SIM_DEFAULT))
 	ln -sfn $(CONFIG)/npa_tfm_sim build/npa_tfm_sim
@@ -52,12 +61,12 @@ endif
 # reference, a stream or fire fault, or a crash. The image error target holds
 # for the worst scene, the location target for the point reflectors of all
 # scenes together, and a miss fails unless dv/known_issues.tsv lists it for this
-# build. Arguments: npa_tfm_sim options and log folder.
+# build. Arguments: npa_tfm_sim options, log folder and binary.
 define TFM_SCENE_RUN
 	@mkdir -p $(2)
 	@rm -f $(addprefix $(2)/,$(addsuffix .status,$(TFM_SCENES)))
 	@printf '%s\n' $(TFM_SCENES) | xargs -P $(TFM_SCENE_JOBS) -I {} sh -c \
-	  'begin=$$(date +%s); $(TFM_SIM_BIN) --scene {} $(1) --dump $(2)/{} > $(2)/{}.log 2>&1; \
+	  'begin=$$(date +%s); $(3) --scene {} $(1) --dump $(2)/{} > $(2)/{}.log 2>&1; \
 	   echo $$? $$(( $$(date +%s) - begin )) > $(2)/{}.status'
 	@status=0; located=0; measured=0; worst=; for scene in $(TFM_SCENES); do \
 	  read code seconds < $(2)/$$scene.status || code=1; \
@@ -101,8 +110,8 @@ define TFM_SCENE_RUN
 endef
 
 tfm-scene-test: $(TFM_SIM_BIN)
-	$(call TFM_SCENE_RUN,,$(TFM_SCENE_DIR))
+	$(call TFM_SCENE_RUN,,$(TFM_SCENE_DIR),$(TFM_SIM_BIN))
 
 # The same scenes on the model alone, with no design in the loop.
-tfm-scene-model: $(TFM_SIM_BIN)
-	$(call TFM_SCENE_RUN,--model-only,$(TFM_SCENE_MODEL_DIR))
+tfm-scene-model: $(TFM_SIM_MODEL_BIN)
+	$(call TFM_SCENE_RUN,--model-only,$(TFM_SCENE_MODEL_DIR),$(TFM_SIM_MODEL_BIN))
