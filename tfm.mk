@@ -31,6 +31,7 @@ include tools/flow.mk
 include model/tfm/tfm_model.mk
 include dv/tfm/unit/dgen/dgen.mk
 include dv/tfm/tb/tb.mk
+include dv/tfm/harness/harness.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 
@@ -66,5 +67,3 @@ synth: | $(BUILD_DIR)
 
 clean:
 	rm -rf build
-
-include dv/tfm/harness/harness.mk
