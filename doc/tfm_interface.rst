@@ -351,16 +351,25 @@ a prefill.
 Timing constants
 ~~~~~~~~~~~~~~~~
 
-=========== ======================= ==========================================================
-Name        Value                   Meaning
-=========== ======================= ==========================================================
-D_SETUP     ceil(log2 ``NCH``) + 30 fire strobe to the load of row 0 (36 at the default build)
-T_CAP       TBD                     last capture strobe (W = F + S + L - 1 + H) to t_P
-T_PROC      TBD                     last pixel issued to the end of a shot that is not the
-                                    last of its frame
-T_PROC_LAST TBD                     last pixel issued to the end of the last shot of a frame,
-                                    with the stream ready
-=========== ======================= ==========================================================
+=========== ================================= ================================================
+Name        Value                             Meaning
+=========== ================================= ================================================
+D_SETUP     ceil(log2 ``NCH``) + 30           fire strobe to the load of row 0 (36 at the
+                                              default build)
+T_CAP       ``CPS`` + 10 +                    last capture strobe (W = F + S + L - 1 + H) to
+            ceil(log2 ceil(16 / ``CPS``))     t_P (16 at the default build)
+T_PROC      ceil(log2 ``NCH``) + 47           last pixel issued to the end of a shot that is
+                                              not the last of its frame (53 at the default
+                                              build)
+T_PROC_LAST 3 ceil(log2 ``NCH``) + 72         last pixel issued to the end of the last shot of
+                                              a frame, with the stream ready (90 at the
+                                              default build)
+=========== ================================= ================================================
+
+T_CAP is the capture latency to the last row written (``CPS`` + 9 +
+ceil(log2 ceil(16 / ``CPS``)) cycles) and one cycle of the sequencer. T_PROC
+and T_PROC_LAST grow with the adder trees and, for the last shot, with the
+magnitude, whose width follows A.
 
 T_SHOT_MIN uses the larger T_PROC_LAST, so a timer at that period loses no
 trigger in any shot of the frame.
