@@ -517,7 +517,7 @@ Offset  Name             Access Fields
 0x044   CNT_SHOTS        RC     shots fired
 0x048   CNT_OVERRUN      RC     triggers lost while a shot was in progress
 0x04C   CNT_DROPPED      RC     frames dropped whole
-0x064   WDOG             RW     strobe watchdog in cycles, 0 disables (reset 4096)
+0x064   WDOG             RW     31:0 strobe watchdog in cycles, 0 disables (reset 4096)
 ======= ================ ====== ========================================================
 
 STATUS fields read as follows. ARMED is set from x + 1 of an accepted arm and
