@@ -329,8 +329,9 @@ module npa_tfm_regs
   end
 
   // GRID CHECK
-  // The check is formed on the next shadow value and registered, so it always matches the
-  // shadow of the current cycle, even for a commit that applies right after a write.
+  // The products and field checks are formed on the next shadow value and registered, so
+  // they always match the shadow of the current cycle, even for a commit that applies right
+  // after a write. Only the compares against build constants are left for the commit cycle.
   localparam int unsigned ListW = 2 * CountW + 1;
   localparam int unsigned PixW = NxW + NzW;
 
@@ -341,10 +342,12 @@ module npa_tfm_regs
   logic [ CountW-1:0] next_first;
   logic [ CountW-1:0] next_count;
   logic [ CountW-1:0] next_stride;
-  logic [   PixW-1:0] next_pixels;
-  logic [  ListW-1:0] next_last_element;
-  logic               next_grid_ok;
-  logic               grid_ok_q;
+  logic               next_fields_ok;
+  logic [   PixW-1:0] pixels_q;
+  logic [  ListW-1:0] last_element_q;
+  logic               list_empty_q;
+  logic               fields_ok_q;
+  logic               grid_ok;
 
   assign next_nx = shadow_d[ShNx][NxW-1:0];
   assign next_nz = shadow_d[ShNz][NzW-1:0];
@@ -353,46 +356,56 @@ module npa_tfm_regs
   assign next_first = shadow_d[ShTxList][7:0];
   assign next_count = shadow_d[ShTxList][15:8];
   assign next_stride = shadow_d[ShTxList][23:16];
-  assign next_pixels = PixW'(next_nx) * PixW'(next_nz);
-  assign next_last_element = ListW'(next_first) + ListW'(next_count - 8'd1) * ListW'(next_stride);
 
   always_comb begin
-    next_grid_ok = 1'b1;
+    next_fields_ok = 1'b1;
     if (next_nx[1:0] != 2'd0 || next_nx < NxW'(16) || next_nx > NxW'(256)) begin
-      next_grid_ok = 1'b0;
+      next_fields_ok = 1'b0;
     end
-    if (next_nz == '0 || 32'(next_pixels) > NPIX_MAX) begin
-      next_grid_ok = 1'b0;
+    if (next_nz == '0) begin
+      next_fields_ok = 1'b0;
     end
     if (next_m != 3'd1 && next_m != 3'd2 && next_m != 3'd4) begin
-      next_grid_ok = 1'b0;
+      next_fields_ok = 1'b0;
     end
     if (next_length[1:0] != 2'd0 || next_length < LengthW'(64) ||
         32'(next_length) > ASCAN_DEPTH) begin
-      next_grid_ok = 1'b0;
-    end
-    if (next_count != '0 && 32'(next_last_element) > NCH - 1) begin
-      next_grid_ok = 1'b0;
+      next_fields_ok = 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pixels_q       <= PixW'(256);
+      last_element_q <= ListW'(NCH - 1);
+      list_empty_q   <= 1'b0;
+      fields_ok_q    <= 1'b1;
+    end else begin
+      pixels_q       <= PixW'(next_nx) * PixW'(next_nz);
+      last_element_q <= ListW'(next_first) + ListW'(next_count - 8'd1) * ListW'(next_stride);
+      list_empty_q   <= next_count == '0;
+      fields_ok_q    <= next_fields_ok;
+    end
+  end
+
+  assign grid_ok = fields_ok_q && 32'(pixels_q) <= NPIX_MAX &&
+      (list_empty_q || 32'(last_element_q) <= NCH - 1);
 
   // COMMIT
   logic commit_pending_q;
   logic commit_apply;
   logic commit_refuse;
 
-  assign commit_apply  = commit_pending_q && commit_ok_i && grid_ok_q;
-  assign commit_refuse = commit_pending_q && commit_ok_i && !grid_ok_q;
+  assign commit_apply  = commit_pending_q && commit_ok_i && grid_ok;
+  assign commit_refuse = commit_pending_q && commit_ok_i && !grid_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q         <= ShadowReset;
       active_q         <= ShadowReset;
-      grid_ok_q        <= 1'b1;
       commit_pending_q <= 1'b0;
     end else begin
       shadow_q         <= shadow_d;
-      grid_ok_q        <= next_grid_ok;
       commit_pending_q <= (commit_pending_q && !commit_ok_i) || cmd_commit;
       if (commit_apply) begin
         active_q <= shadow_q;
