@@ -46,6 +46,7 @@ module tb_tfm_dgen
   );
   import "DPI-C" function void tfm_dgen_ref_report();
   import "DPI-C" function int tfm_dgen_ref_failures();
+  import "DPI-C" function int tfm_dgen_ref_cover_missing();
 
   // DEVICE UNDER TEST
   logic                          clk;
@@ -382,6 +383,22 @@ module tb_tfm_dgen
     end
   endtask
 
+  // Row 0 at depth 0 with DX = 1024 gives delays of whole samples, so T0 sets the phase of
+  // every pair. The three offsets place reads at k = -1, at p = L - 1.5 and at k = L - 1
+  // with phase 15.
+  task automatic exact_grids(input int nx, input bit every_transmit);
+    int offsets[3] = '{-1536, 2560, 1984};
+    foreach (offsets[index]) begin
+      set_grid(nx, 1, 1, 0, 0, 1024, 1024, 4095, offsets[index], 0, 64);
+      if (every_transmit) begin
+        all_transmits(0);
+      end else begin
+        run_shot(0, 1'b1, 1'b0, 1, 0, -1, 1000);
+        run_shot(int'($urandom_range(Nch - 1)), 1'b0, 1'b1, 60, 1, -1, 1000);
+      end
+    end
+  endtask
+
   // SUITES
   task automatic small_suite();
     int widths[5] = '{16, 20, 24, 28, 32};
@@ -405,6 +422,10 @@ module tb_tfm_dgen
     set_grid(20, 4, 2, -3000, 1, 1, 1, 2048, 0, 0, 64);
     all_transmits(0);
 
+    exact_grids(32, 1'b1);
+    set_grid(32, 2, 4, -4096, 0, 1024, 2048, 1024, -1088, 0, 64);
+    all_transmits(1);
+
     // Aborts before and during the scan, each followed by a whole shot
     random_grid(24, 3, 2);
     run_shot(3, 1'b1, 1'b0, 40, 0, -2, 1000);
@@ -426,6 +447,8 @@ module tb_tfm_dgen
                  int'($urandom_range(700, 1)), 1 + index % 2, -1, 1000);
       end
     end
+
+    exact_grids(64, 1'b0);
 
     // The full default grid, lanes checked on a sample of the pixels
     random_grid(256, 256, 2);
@@ -474,10 +497,11 @@ module tb_tfm_dgen
     end
 
     tfm_dgen_ref_report();
+    errors += tfm_dgen_ref_cover_missing();
     if (errors == 0 && tfm_dgen_ref_failures() == 0) begin
       $display("tfm dgen: PASSED (suite %s, NCH %0d, %0d cycles)", suite, Nch, cycle);
     end else begin
-      $display("tfm dgen: FAILED with %0d errors", errors);
+      $error("tfm dgen: FAILED with %0d errors", errors);
     end
     $finish;
   end

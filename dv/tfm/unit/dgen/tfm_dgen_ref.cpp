@@ -32,7 +32,25 @@ struct Lane {
   int64_t k;
 };
 
+// COVER POINTS
+enum Cover {
+  kInside,
+  kBeforeFirst,  // k = -1, only sample k + 1 is read
+  kAtLast,  // k = L - 1, only sample k is read
+  kAtLastPhase15,  // k = L - 1 with phase 15
+  kHalfBeforeLast,  // p = L - 1.5
+  kOutside,
+  kActive,
+  kInactive,
+  kCoverCount
+};
+
+const char* const kCoverNames[kCoverCount] = {
+    "window inside the capture", "k = -1", "k = L - 1", "k = L - 1 with phase 15",
+    "p = L - 1.5", "window outside the capture", "active lane", "inactive lane"};
+
 Grid grid;
+long cover[kCoverCount] = {};
 long pairs_checked = 0;
 long failures = 0;
 double worst_error = 0.0;
@@ -145,6 +163,14 @@ extern "C" int tfm_dgen_ref_check(int element, int column, int row, int lane, in
   if (error > kBound) mask |= 16;
 
   pairs_checked++;
+  int64_t last = grid.length - 1;
+  if (expected.zero == 0) cover[kInside]++;
+  if (expected.zero == 3) cover[kOutside]++;
+  if (expected.k == -1) cover[kBeforeFirst]++;
+  if (expected.k == last) cover[kAtLast]++;
+  if (expected.k == last && expected.phase == 15) cover[kAtLastPhase15]++;
+  if (expected.k == last - 1 && expected.phase == 8) cover[kHalfBeforeLast]++;
+  cover[expected.active ? kActive : kInactive]++;
   if (mask != 0) {
     failures++;
     if (failures <= kMaxPrinted) {
@@ -167,3 +193,16 @@ extern "C" void tfm_dgen_ref_report() {
 }
 
 extern "C" int tfm_dgen_ref_failures() { return static_cast<int>(failures); }
+
+// Prints every cover point and returns how many were never hit.
+extern "C" int tfm_dgen_ref_cover_missing() {
+  int missing = 0;
+  for (int point = 0; point < kCoverCount; point++) {
+    std::printf("dgen cover: %-28s %ld pairs\n", kCoverNames[point], cover[point]);
+    if (cover[point] == 0) {
+      std::printf("FAIL dgen cover point never hit: %s\n", kCoverNames[point]);
+      missing++;
+    }
+  }
+  return missing;
+}
