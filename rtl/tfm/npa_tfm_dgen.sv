@@ -445,6 +445,8 @@ module npa_tfm_dgen
   logic        [NCH-1:0][DelayW-1:0]   bank_delay;
   logic        [NCH-1:0]               bank_aperture;
   logic        [ElementSelW-1:0]       element;
+  logic        [DelayW-1:0]            tx_delay;
+  logic                                tx_aperture;
   logic                                tap_valid_q;
   pixel_tag_t                          tap_tag_q;
   logic        [NCH-1:0][DelayW-1:0]   lane_delay_q;
@@ -457,6 +459,18 @@ module npa_tfm_dgen
   assign bank_delay    = pipe_delay[bank_ctrl.pipe];
   assign bank_aperture = pipe_aperture[bank_ctrl.pipe];
   assign element       = ElementSelW'(shot_i.element);
+
+  // Transmit tap, picked by compare so that no index passes lane NCH - 1
+  always_comb begin
+    tx_delay    = '0;
+    tx_aperture = 1'b0;
+    for (int lane = 0; lane < NCH; lane++) begin
+      if (element == ElementSelW'(lane)) begin
+        tx_delay    = bank_delay[lane];
+        tx_aperture = bank_aperture[lane];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -471,8 +485,8 @@ module npa_tfm_dgen
       tap_tag_q       <= bank_ctrl.tag;
       lane_delay_q    <= bank_delay;
       lane_aperture_q <= bank_aperture;
-      tx_base_q       <= PosW'(bank_delay[element]) + PosW'(offset_q);
-      tx_aperture_q   <= bank_aperture[element];
+      tx_base_q       <= PosW'(tx_delay) + PosW'(offset_q);
+      tx_aperture_q   <= tx_aperture;
     end
   end
 
