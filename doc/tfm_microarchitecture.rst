@@ -401,6 +401,44 @@ next cycle on. Entries still in the square roots fall into the banks, where the
 next row's prefill overwrites them before any pixel reads them. ``cap_start_i``
 restarts the setup in the same way.
 
+Unit testbench
+~~~~~~~~~~~~~~
+
+The delay generator is the one TFM unit with a testbench of its own
+(``make unit-tfm-dgen BLOCK=tfm``), which runs in the simulator and in
+Verilator. For every lane of every checked pixel, the window index, the zero
+flags, the phase and the active bit are compared with an integer
+implementation of the formulas of the interface specification in C++, and the
+read position is compared with the double-precision round trip of the
+programmed grid. The testbench also checks the scan order and the tags, the
+issue cycle of every pixel against the schedule formulas, the group
+announcements under random and long pauses of ``issue_ok_i``, and that no
+output is valid after ``proc_abort_i``.
+
+* The small suite runs at ``NCH`` 16 and checks every pair. It takes every
+  transmit of 15 random grids (NX 16 to 32, M of 1, 2 and 4, NZ 1 to 5, signed
+  X_OFF and T0), three grids at the register limits, and grids of whole-sample
+  delays that place reads at k = -1, at p = L - 1.5 and at k = L - 1 with
+  phase 15.
+* The default suite runs at the build's parameters, on random grids of 64 to
+  256 columns and on the full 256 x 256 grid, where a sample of the pixels is
+  checked.
+
+The bound on the position error is 1/32 + 1/128 = 0.0390625 sample. At the
+default build, ``make unit-tfm-dgen BLOCK=tfm`` measured:
+
+=========== ========== ============ ================================
+Suite       Simulator  Pairs        Largest position error (sample)
+=========== ========== ============ ================================
+small       simulator  331,712      0.03221
+small       Verilator  331,712      0.03216
+default     simulator  637,056      0.03221
+default     Verilator  363,456      0.03222
+=========== ========== ============ ================================
+
+The two simulators draw different random numbers, so the sampled pixels of the
+default suite differ.
+
 Invariants
 ----------
 
