@@ -1,6 +1,4 @@
 # TFM DELAY GENERATOR
-# The small suite runs every transmit of small grids at NCH 16 and checks every pair. The
-# default suite runs the build's parameters on random and full-size grids.
 # A configuration lists NCH, ASCAN_DEPTH, the suite and the seed.
 TFM_DGEN_DIR     := dv/tfm/unit/dgen
 TFM_DGEN_F       := $(TFM_DGEN_DIR)/dgen.f

@@ -1,4 +1,3 @@
-// Integer and double-precision references of the delay generator's read positions.
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
