@@ -413,7 +413,8 @@ read position is compared with the double-precision round trip of the
 programmed grid. The testbench also checks the scan order and the tags, the
 issue cycle of every pixel against the schedule formulas, the group
 announcements under random and long pauses of ``issue_ok_i``, and that no
-output is valid after ``proc_abort_i``.
+output is valid after ``proc_abort_i`` or during a reset in mid-scan. The unit
+starts from a random state in the simulator and in Verilator.
 
 * The small suite runs at ``NCH`` 16 and checks every pair. It takes every
   transmit of 15 random grids (NX 16 to 32, M of 1, 2 and 4, NZ 1 to 5, signed
@@ -430,10 +431,10 @@ default build, ``make unit-tfm-dgen BLOCK=tfm`` measured:
 =========== ========== ============ ================================
 Suite       Simulator  Pairs        Largest position error (sample)
 =========== ========== ============ ================================
-small       simulator  331,712      0.03221
-small       Verilator  331,712      0.03216
-default     simulator  637,056      0.03221
-default     Verilator  363,456      0.03222
+small       simulator  335,232      0.032205
+small       Verilator  335,232      0.032225
+default     simulator  637,056      0.032212
+default     Verilator  363,456      0.032224
 =========== ========== ============ ================================
 
 The two simulators draw different random numbers, so the sampled pixels of the

@@ -139,6 +139,10 @@ module tb_tfm_dgen
 
   // MONITOR
   always @(negedge clk) begin
+    // The random start state meets the first reset edge in time 0, so the check starts later.
+    if (cycle > 0 && !rst_n && (rd_valid || sum_valid || issue_beat)) begin
+      fail("output valid during reset");
+    end
     if (rst_n) begin
       if (quiet && (rd_valid || sum_valid || issue_beat)) begin
         fail("output valid after proc_abort_i");
@@ -306,7 +310,8 @@ module tb_tfm_dgen
              int'($urandom_range(160 * 1024)) - 80 * 1024, int'($urandom_range(120)), length);
   endtask
 
-  // abort_at: pixels issued before proc_abort_i, -1 for none, -2 to abort before proc_start_i
+  // abort_at: pixels issued before proc_abort_i, -1 for none, -2 to abort before proc_start_i,
+  // below -2 for a reset after -abort_at pixels
   task automatic run_shot(input int element, input bit first, input bit last, input int proc_delay,
                           input int stall, input int abort_at, input int permille);
     int t_cap;
@@ -352,6 +357,10 @@ module tb_tfm_dgen
         abort_now();
         return;
       end
+      if (abort_at < -2 && issued >= -abort_at) begin
+        reset_now();
+        return;
+      end
       step();
       wait_cycles++;
     end
@@ -372,6 +381,20 @@ module tb_tfm_dgen
     quiet         = 1'b1;
     shot_open     = 1'b0;
     pending_count = 0;
+    repeat (DrainCycles) step();
+    quiet = 1'b0;
+  endtask
+
+  // The reset is released in the cycle after the next rising edge, as the synchronizer of
+  // the top releases it.
+  task automatic reset_now();
+    #2;
+    rst_n = 1'b0;
+    quiet = 1'b1;
+    shot_open = 1'b0;
+    pending_count = 0;
+    repeat (3) step();
+    rst_n = 1'b1;
     repeat (DrainCycles) step();
     quiet = 1'b0;
   endtask
@@ -434,6 +457,12 @@ module tb_tfm_dgen
     run_shot(5, 1'b0, 1'b1, 30, 1, -1, 1000);
     run_shot(0, 1'b1, 1'b0, 1, 0, 1, 1000);
     run_shot(Nch - 1, 1'b0, 1'b1, 1, 2, -1, 1000);
+
+    // Resets in mid-scan, each followed by a whole shot
+    run_shot(2, 1'b1, 1'b0, 20, 0, -30, 1000);
+    run_shot(2, 1'b1, 1'b0, 20, 0, -1, 1000);
+    run_shot(7, 1'b0, 1'b1, 20, 2, -50, 1000);
+    run_shot(7, 1'b0, 1'b1, 20, 2, -1, 1000);
   endtask
 
   task automatic default_suite();
