@@ -100,12 +100,12 @@ module npa_tfm_capture
   // HILBERT PHASES
   // Each new sample gets CLK_PER_SAMPLE pre-add phases. A strobe that comes early restarts them,
   // which leaves that sample's Q unspecified but keeps one analytic sample per strobe.
-  logic              pre_run_d;
-  logic [HilPhaseW-1:0] pre_phase_d;
-  logic              pre_run_q;
-  logic [HilPhaseW-1:0] pre_phase_q;
-  logic [ Mults-1:0] old_ok_d;
-  logic [ Mults-1:0] old_ok_q;
+  logic                      pre_run_d;
+  logic [     HilPhaseW-1:0] pre_phase_d;
+  logic                      pre_run_q;
+  logic [     HilPhaseW-1:0] pre_phase_q;
+  logic [CLK_PER_SAMPLE-1:0] phase_one_hot_d;
+  logic [         Mults-1:0] old_ok_d;
 
   always_comb begin
     pre_run_d   = pre_run_q;
@@ -122,7 +122,11 @@ module npa_tfm_capture
     end
   end
 
+  // Lanes register the next phase and fill flags as their own copies.
   always_comb begin
+    for (int phase = 0; phase < CLK_PER_SAMPLE; phase++) begin
+      phase_one_hot_d[phase] = 32'(pre_phase_d) == phase;
+    end
     for (int m = 0; m < Mults; m++) begin
       old_ok_d[m] = 1'b0;
       for (int phase = 0; phase < CLK_PER_SAMPLE; phase++) begin
@@ -137,25 +141,21 @@ module npa_tfm_capture
     if (!rst_ni) begin
       pre_run_q   <= 1'b0;
       pre_phase_q <= '0;
-      old_ok_q    <= '0;
     end else begin
       pre_run_q   <= pre_run_d;
       pre_phase_q <= pre_phase_d;
-      old_ok_q    <= old_ok_d;
     end
   end
 
   // COEFFICIENT SELECT
-  logic [Mults-1:0][HilCoefW-1:0] coef_q;
+  logic [Mults-1:0][HilCoefW-1:0] coef_sel;
 
-  always_ff @(posedge clk_i) begin
-    if (pre_run_q) begin
-      for (int m = 0; m < Mults; m++) begin
-        coef_q[m] <= '0;
-        for (int phase = 0; phase < CLK_PER_SAMPLE; phase++) begin
-          if (32'(pre_phase_q) == phase && phase * Mults + m < HilCoefs) begin
-            coef_q[m] <= hilbert_i[phase*Mults+m];
-          end
+  always_comb begin
+    for (int m = 0; m < Mults; m++) begin
+      coef_sel[m] = '0;
+      for (int phase = 0; phase < CLK_PER_SAMPLE; phase++) begin
+        if (32'(pre_phase_q) == phase && phase * Mults + m < HilCoefs) begin
+          coef_sel[m] = hilbert_i[phase*Mults+m];
         end
       end
     end
@@ -324,12 +324,11 @@ module npa_tfm_capture
         .trim_mul_dc_shift_i(mul_dc_shift_q),
         .trim_round_valid_i (round_valid_q),
         .hil_shift_i        (pack_valid_q),
-        .hil_pre_valid_i    (pre_run_q),
-        .hil_phase_i        (pre_phase_q),
-        .hil_first_i        (pre_phase_q == '0),
-        .hil_old_ok_i       (old_ok_q),
+        .hil_next_valid_i   (pre_run_d),
+        .hil_next_phase_i   (phase_one_hot_d),
+        .hil_next_old_ok_i  (old_ok_d),
+        .hil_coef_i         (coef_sel),
         .hil_mul_valid_i    (hil_mul_valid_q),
-        .hil_coef_i         (coef_q),
         .hil_acc_valid_i    (hil_acc_valid_q),
         .hil_acc_first_i    (hil_acc_first_q),
         .hil_out_valid_i    (hil_out_valid),

@@ -8,10 +8,9 @@ module npa_tfm_capture_lane
     parameter int unsigned ADC_W          = 12,
     parameter int unsigned ASCAN_DEPTH    = 2048,
 
-    localparam int unsigned Mults   = (HilCoefs + CLK_PER_SAMPLE - 1) / CLK_PER_SAMPLE,
-    localparam int unsigned HilPhaseW  = (CLK_PER_SAMPLE > 1) ? $clog2(CLK_PER_SAMPLE) : 1,
-    localparam int unsigned IndexW  = $clog2(ASCAN_DEPTH),
-    localparam int unsigned BankAw  = IndexW - 3
+    localparam int unsigned Mults  = (HilCoefs + CLK_PER_SAMPLE - 1) / CLK_PER_SAMPLE,
+    localparam int unsigned IndexW = $clog2(ASCAN_DEPTH),
+    localparam int unsigned BankAw = IndexW - 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,16 +26,15 @@ module npa_tfm_capture_lane
     input logic             trim_round_valid_i,
 
     // HILBERT FIR
-    input logic                            hil_shift_i,      // processed sample enters the line
-    input logic                            hil_pre_valid_i,
-    input logic [  HilPhaseW-1:0]             hil_phase_i,
-    input logic                            hil_first_i,      // phase 0 of the pre-add stage
-    input logic [   Mults-1:0]             hil_old_ok_i,     // older tap of the pair was filled
-    input logic                            hil_mul_valid_i,
-    input logic [   Mults-1:0][HilCoefW-1:0] hil_coef_i,     // coefficients of the multiply stage
-    input logic                            hil_acc_valid_i,
-    input logic                            hil_acc_first_i,
-    input logic                            hil_out_valid_i,  // tree sum of the sample is ready
+    input logic                                    hil_shift_i,        // sample enters the line
+    input logic                                    hil_next_valid_i,   // pre-add runs next cycle
+    input logic [CLK_PER_SAMPLE-1:0]               hil_next_phase_i,   // its phase, one-hot
+    input logic [         Mults-1:0]               hil_next_old_ok_i,  // its older taps filled
+    input logic [         Mults-1:0][HilCoefW-1:0] hil_coef_i,         // of this pre-add phase
+    input logic                                    hil_mul_valid_i,
+    input logic                                    hil_acc_valid_i,
+    input logic                                    hil_acc_first_i,
+    input logic                                    hil_out_valid_i,    // tree sum is ready
 
     // ROW WRITE
     input logic              wr_valid_i,  // analytic sample of the output stage is captured
@@ -100,6 +98,33 @@ module npa_tfm_capture_lane
     end
   end
 
+  // PHASE AND COEFFICIENT COPIES
+  // Every lane registers its own phase and coefficients, because one shared copy would reach
+  // thousands of mux and multiplier inputs. The keep attribute stops synthesis from merging
+  // the copies.
+  (* keep *)logic                                pre_valid_q;
+  (* keep *)logic [CLK_PER_SAMPLE-1:0]           pre_phase_q;
+  (* keep *)logic [         Mults-1:0]           old_ok_q;
+  (* keep *)logic [         Mults-1:0][HilCoefW-1:0] coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_valid_q <= 1'b0;
+      pre_phase_q <= '0;
+      old_ok_q    <= '0;
+    end else begin
+      pre_valid_q <= hil_next_valid_i;
+      pre_phase_q <= hil_next_phase_i;
+      old_ok_q    <= hil_next_old_ok_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pre_valid_q) begin
+      coef_q <= hil_coef_i;
+    end
+  end
+
   // PRE-ADD
   // Multiplier m takes coefficient k = phase * Mults + m, the pair z[W - 2k - 1] - z[W + 2k + 1]
   // with W = N - H.
@@ -113,24 +138,24 @@ module npa_tfm_capture_lane
       old_tap[m] = '0;
       new_tap[m] = '0;
       for (int phase = 0; phase < CLK_PER_SAMPLE; phase++) begin
-        if (32'(hil_phase_i) == phase && phase * Mults + m < HilCoefs) begin
-          old_tap[m] = line_q[HilDelay+1+2*(phase*Mults+m)];
-          new_tap[m] = line_q[HilDelay-1-2*(phase*Mults+m)];
+        if (pre_phase_q[phase] && phase * Mults + m < HilCoefs) begin
+          old_tap[m] |= line_q[HilDelay+1+2*(phase*Mults+m)];
+          new_tap[m] |= line_q[HilDelay-1-2*(phase*Mults+m)];
         end
       end
-      if (!hil_old_ok_i[m]) begin
+      if (!old_ok_q[m]) begin
         old_tap[m] = '0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (hil_pre_valid_i) begin
+    if (pre_valid_q) begin
       for (int m = 0; m < Mults; m++) begin
         pair_q[m] <= PairW'(old_tap[m]) - PairW'(new_tap[m]);
       end
     end
-    if (hil_pre_valid_i && hil_first_i) begin
+    if (pre_valid_q && pre_phase_q[0]) begin
       inphase_pre_q <= line_q[HilDelay];
     end
   end
@@ -141,7 +166,7 @@ module npa_tfm_capture_lane
   always_ff @(posedge clk_i) begin
     if (hil_mul_valid_i) begin
       for (int m = 0; m < Mults; m++) begin
-        prod_q[m] <= ProdW'(pair_q[m]) * ProdW'($signed(hil_coef_i[m]));
+        prod_q[m] <= ProdW'(pair_q[m]) * ProdW'($signed(coef_q[m]));
       end
     end
   end
@@ -301,8 +326,9 @@ module npa_tfm_capture_lane
   `NPA_ASSERT_INIT(lane_depth_a,
                    ASCAN_DEPTH >= 64 && (ASCAN_DEPTH & (ASCAN_DEPTH - 1)) == 0)
   `NPA_ASSERT_INIT(lane_mults_a, Mults * CLK_PER_SAMPLE >= HilCoefs)
-  `NPA_ASSERT(pre_stage_order_a, hil_pre_valid_i && hil_first_i |-> $past(hil_shift_i))
-  `NPA_ASSERT(mul_stage_order_a, hil_mul_valid_i |-> $past(hil_pre_valid_i))
+  `NPA_ASSERT(pre_stage_order_a, pre_valid_q && pre_phase_q[0] |-> $past(hil_shift_i))
+  `NPA_ASSERT(mul_stage_order_a, hil_mul_valid_i |-> $past(pre_valid_q))
+  `NPA_ASSERT(phase_one_hot_a, pre_valid_q |-> $onehot(pre_phase_q))
   `NPA_ASSERT(acc_stage_order_a, hil_acc_valid_i |-> $past(hil_mul_valid_i))
   `NPA_ASSERT(write_after_output_a, wr_valid_i |-> $past(hil_out_valid_i))
   `NPA_ASSERT_KNOWN(iq_known_a, wr_valid_i ? iq_q : '0)
