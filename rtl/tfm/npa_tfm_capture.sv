@@ -60,22 +60,19 @@ module npa_tfm_capture
   logic       round_valid_q;
   logic       pack_valid_q;
   logic [3:0] dc_shift_q;
-  logic [3:0] mul_dc_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dc_valid_q     <= 1'b0;
-      mul_valid_q    <= 1'b0;
-      round_valid_q  <= 1'b0;
-      pack_valid_q   <= 1'b0;
-      dc_shift_q     <= '0;
-      mul_dc_shift_q <= '0;
+      dc_valid_q    <= 1'b0;
+      mul_valid_q   <= 1'b0;
+      round_valid_q <= 1'b0;
+      pack_valid_q  <= 1'b0;
+      dc_shift_q    <= '0;
     end else begin
-      dc_valid_q     <= adc_strobe_i;
-      mul_valid_q    <= dc_valid_q;
-      round_valid_q  <= mul_valid_q;
-      pack_valid_q   <= round_valid_q;
-      mul_dc_shift_q <= dc_shift_q;
+      dc_valid_q    <= adc_strobe_i;
+      mul_valid_q   <= dc_valid_q;
+      round_valid_q <= mul_valid_q;
+      pack_valid_q  <= round_valid_q;
       if (adc_strobe_i) begin
         dc_shift_q <= dc_shift_i;
       end
@@ -161,26 +158,14 @@ module npa_tfm_capture
     end
   end
 
-  // HILBERT STAGE VALIDS
-  logic              hil_mul_valid_q;
-  logic              hil_acc_valid_q;
-  logic              hil_mul_first_q;
-  logic              hil_acc_first_q;
+  // SAMPLE PIPE
   logic [HilLat-1:0] sample_pipe_q;  // bit i: sample entered the line i + 1 cycles ago
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hil_mul_valid_q <= 1'b0;
-      hil_acc_valid_q <= 1'b0;
-      hil_mul_first_q <= 1'b0;
-      hil_acc_first_q <= 1'b0;
-      sample_pipe_q   <= '0;
+      sample_pipe_q <= '0;
     end else begin
-      hil_mul_valid_q <= pre_run_q;
-      hil_acc_valid_q <= hil_mul_valid_q;
-      hil_mul_first_q <= pre_run_q && pre_phase_q == '0;
-      hil_acc_first_q <= hil_mul_first_q;
-      sample_pipe_q   <= {sample_pipe_q[HilLat-2:0], pack_valid_q};
+      sample_pipe_q <= {sample_pipe_q[HilLat-2:0], pack_valid_q};
     end
   end
 
@@ -321,16 +306,12 @@ module npa_tfm_capture
         .trim_dc_valid_i    (dc_valid_q),
         .trim_dc_shift_i    (dc_shift_q),
         .trim_mul_valid_i   (mul_valid_q),
-        .trim_mul_dc_shift_i(mul_dc_shift_q),
         .trim_round_valid_i (round_valid_q),
         .hil_shift_i        (pack_valid_q),
         .hil_next_valid_i   (pre_run_d),
         .hil_next_phase_i   (phase_one_hot_d),
         .hil_next_old_ok_i  (old_ok_d),
         .hil_coef_i         (coef_sel),
-        .hil_mul_valid_i    (hil_mul_valid_q),
-        .hil_acc_valid_i    (hil_acc_valid_q),
-        .hil_acc_first_i    (hil_acc_first_q),
         .hil_out_valid_i    (hil_out_valid),
         .wr_valid_i         (wr_valid),
         .wr_slot_i          (wr_index_q[1:0]),

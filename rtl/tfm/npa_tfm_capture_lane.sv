@@ -22,7 +22,6 @@ module npa_tfm_capture_lane
     input logic             trim_dc_valid_i,
     input logic [      3:0] trim_dc_shift_i,
     input logic             trim_mul_valid_i,
-    input logic [      3:0] trim_mul_dc_shift_i,
     input logic             trim_round_valid_i,
 
     // HILBERT FIR
@@ -31,9 +30,6 @@ module npa_tfm_capture_lane
     input logic [CLK_PER_SAMPLE-1:0]               hil_next_phase_i,   // its phase, one-hot
     input logic [         Mults-1:0]               hil_next_old_ok_i,  // its older taps filled
     input logic [         Mults-1:0][HilCoefW-1:0] hil_coef_i,         // of this pre-add phase
-    input logic                                    hil_mul_valid_i,
-    input logic                                    hil_acc_valid_i,
-    input logic                                    hil_acc_first_i,
     input logic                                    hil_out_valid_i,    // tree sum is ready
 
     // ROW WRITE
@@ -65,7 +61,18 @@ module npa_tfm_capture_lane
   localparam logic signed [ScaledW-1:0] SampleMin = -ScaledW'(2 ** (SampleW - 1));
 
   // DC REMOVAL AND GAIN TRIM
+  // The lane keeps its own copy of the multiply-stage DC shift, because one shared copy would
+  // drive the estimate update shifters of every lane.
+  (* keep *)logic [3:0] mul_dc_shift_q;
   logic signed [SampleW-1:0] trimmed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_dc_shift_q <= '0;
+    end else begin
+      mul_dc_shift_q <= trim_dc_shift_i;
+    end
+  end
 
   npa_chan_trim #(
       .ADC_W(ADC_W)
@@ -78,7 +85,7 @@ module npa_tfm_capture_lane
       .dc_valid_i    (trim_dc_valid_i),
       .dc_shift_i    (trim_dc_shift_i),
       .mul_valid_i   (trim_mul_valid_i),
-      .mul_dc_shift_i(trim_mul_dc_shift_i),
+      .mul_dc_shift_i(mul_dc_shift_q),
       .round_valid_i (trim_round_valid_i),
       .sample_o      (trimmed)
   );
@@ -106,16 +113,28 @@ module npa_tfm_capture_lane
   (* keep *)logic [CLK_PER_SAMPLE-1:0]           pre_phase_q;
   (* keep *)logic [         Mults-1:0]           old_ok_q;
   (* keep *)logic [         Mults-1:0][HilCoefW-1:0] coef_q;
+  (* keep *)logic                                mul_valid_q;
+  (* keep *)logic                                mul_first_q;
+  (* keep *)logic                                acc_valid_q;
+  (* keep *)logic                                acc_first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pre_valid_q <= 1'b0;
       pre_phase_q <= '0;
       old_ok_q    <= '0;
+      mul_valid_q <= 1'b0;
+      mul_first_q <= 1'b0;
+      acc_valid_q <= 1'b0;
+      acc_first_q <= 1'b0;
     end else begin
       pre_valid_q <= hil_next_valid_i;
       pre_phase_q <= hil_next_phase_i;
       old_ok_q    <= hil_next_old_ok_i;
+      mul_valid_q <= pre_valid_q;
+      mul_first_q <= pre_valid_q && pre_phase_q[0];
+      acc_valid_q <= mul_valid_q;
+      acc_first_q <= mul_first_q;
     end
   end
 
@@ -164,7 +183,7 @@ module npa_tfm_capture_lane
   logic signed [ProdW-1:0] prod_q[Mults];
 
   always_ff @(posedge clk_i) begin
-    if (hil_mul_valid_i) begin
+    if (mul_valid_q) begin
       for (int m = 0; m < Mults; m++) begin
         prod_q[m] <= ProdW'(pair_q[m]) * ProdW'($signed(coef_q[m]));
       end
@@ -178,16 +197,16 @@ module npa_tfm_capture_lane
   logic signed [SampleW-1:0]         inphase_acc_q;
 
   always_ff @(posedge clk_i) begin
-    if (hil_acc_valid_i) begin
+    if (acc_valid_q) begin
       for (int m = 0; m < Mults; m++) begin
-        if (hil_acc_first_i) begin
+        if (acc_first_q) begin
           acc_q[m] <= AccW'(prod_q[m]) + ((m == 0) ? HilRound : '0);
         end else begin
           acc_q[m] <= $signed(acc_q[m]) + AccW'(prod_q[m]);
         end
       end
     end
-    if (hil_acc_valid_i && hil_acc_first_i) begin
+    if (acc_valid_q && acc_first_q) begin
       inphase_acc_q <= inphase_pre_q;
     end
   end
@@ -327,9 +346,8 @@ module npa_tfm_capture_lane
                    ASCAN_DEPTH >= 64 && (ASCAN_DEPTH & (ASCAN_DEPTH - 1)) == 0)
   `NPA_ASSERT_INIT(lane_mults_a, Mults * CLK_PER_SAMPLE >= HilCoefs)
   `NPA_ASSERT(pre_stage_order_a, pre_valid_q && pre_phase_q[0] |-> $past(hil_shift_i))
-  `NPA_ASSERT(mul_stage_order_a, hil_mul_valid_i |-> $past(pre_valid_q))
   `NPA_ASSERT(phase_one_hot_a, pre_valid_q |-> $onehot(pre_phase_q))
-  `NPA_ASSERT(acc_stage_order_a, hil_acc_valid_i |-> $past(hil_mul_valid_i))
+  `NPA_ASSERT(output_stage_order_a, hil_out_valid_i |-> $past(acc_valid_q, Levels + 1))
   `NPA_ASSERT(write_after_output_a, wr_valid_i |-> $past(hil_out_valid_i))
   `NPA_ASSERT_KNOWN(iq_known_a, wr_valid_i ? iq_q : '0)
 
