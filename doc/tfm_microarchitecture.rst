@@ -311,6 +311,96 @@ whatever the offset. The bank outputs are ordered by the parity of r, the two
 samples are selected by k mod 4 and muxed to zero by ``rd_zero_i``, and
 ``win_o`` is registered two cycles after ``rd_valid_i`` (``CapRdLat``).
 
+Delay generator
+---------------
+
+``npa_tfm_dgen`` forms one pixel per cycle from lattice entries, each the
+one-way delay T(i, y) with its aperture bit. Its submodules are
+``npa_tfm_dgen_mul`` (the start values), ``npa_tfm_dgen_pipe`` (one entry
+pipeline with its bank, instantiated twice) and the widths in
+``npa_tfm_dgen_pkg``.
+
+Start values
+~~~~~~~~~~~~
+
+On ``cap_start_i`` seven shift-and-add multipliers start, one multiplier bit
+per cycle: (``NCH`` - 1) DX, DX^2, DZ^2, Z0^2, (2 Z0 + DZ) DZ, G Z0 and G DZ.
+Once the first of them is done, X of lattice index -M(``NCH`` - 1) is formed,
+and two more multipliers give its square and (2 X + DX) DX. Row 0 is loaded in
+cycle D_SETUP = ceil(log2 ``NCH``) + 30 after ``cap_start_i``. Nothing is
+multiplied per entry or per row.
+
+A row stepper holds Z(y)^2, its first difference and G Z(y) of the next row to
+load, and steps them by 2 DZ^2 and G DZ at each load.
+
+Entry pipelines
+~~~~~~~~~~~~~~~
+
+Each pipeline holds X(i), X(i)^2 and the first difference 2 X(i) DX + DX^2,
+which it steps by 2 DX^2 whenever it emits an entry. A row is loaded by copying
+the start values and the row's Z^2 and G Z from the stepper. In the tables
+below, cycles count from the emission of an entry, and each row gives the cycle
+in which a result is held in registers.
+
+===== ================================================= =======================
+Cycle Stage                                             Widths
+===== ================================================= =======================
+0     recurrence registers hold entry i                 X 27 signed, X^2 52,
+                                                        difference 46 signed
+1     X^2 + Z^2, abs(X)                                 radicand 60, abs(X) 26
+2     aperture bit abs(X) * 1024 <= G Z                 G Z 41
+3..32 exact square root (``npa_isqrt``, one bit a       T 30
+      stage)
+33    the bank holds the entry as its newest            31 bits an entry
+===== ================================================= =======================
+
+The bank of a pipeline is a shift register of 4(``NCH`` - 1) + 1 entries that
+moves only when its own pipeline delivers an entry. Lane r reads the entry
+M r places behind the newest, selected by M from three taps. The two banks hold
+15,686 flip-flops at ``NCH`` 64.
+
+Scan control
+~~~~~~~~~~~~
+
+Each pipeline is idle, in prefill, ready or in the body of its row. The
+pipeline of the current row emits column j with entry j while the issue
+conditions hold, that is, processing has started and, during the last
+transmit, ``issue_ok_i`` is high at the first column of a group. In the cycle
+in which it emits column 0, the other pipeline loads the next row and then
+emits the M(``NCH`` - 1) prefill entries, one per cycle, whatever the issue
+conditions. A pixel's control (pipeline, tag) follows it on a line of 33
+registers to the cycle in which its bank holds entry j.
+
+``issue_beat_o`` is registered. It is high in the cycle after the first pixel
+of a group was emitted, which is the cycle after ``issue_ok_i`` was sampled.
+The next group samples ``issue_ok_i`` four cycles later at the earliest, so
+the output unit must count the announced beat within three cycles. The group's
+first read request follows ``issue_beat_o`` by 35 cycles.
+
+Read positions
+~~~~~~~~~~~~~~
+
+===== ================================================= =======================
+Cycle Stage                                             Widths
+===== ================================================= =======================
+34    lane taps T_r, and lane e's tap plus C            C = T0 - 1024 S + 32,
+                                                        28 signed
+35    P + 32 for every lane                             32 signed
+36    ``rd_valid_o``, ``rd_index_o``, ``rd_zero_o``     k 22 signed
+38    ``sum_valid_o``, ``phase_o``, ``active_o``,
+      ``tag_o`` (``CapRdLat`` = 2 after the read)
+===== ================================================= =======================
+
+The +32 of the rounding is folded into C, so P is rounded with the adds that
+form it. ``rd_zero_o`` bit 2r is sample k of lane r and bit 2r + 1 is sample
+k + 1.
+
+``proc_abort_i`` sends every pipeline to idle and clears the valid bits of the
+control line and of the stages after the banks, so no output is valid from the
+next cycle on. Entries still in the square roots fall into the banks, where the
+next row's prefill overwrites them before any pixel reads them. ``cap_start_i``
+restarts the setup in the same way.
+
 Invariants
 ----------
 
@@ -322,3 +412,76 @@ Invariants
   closing slot, has room for one more beat, so the FIFO never refuses a beat.
 * The image memory sees one read and one write per four cycles on a fixed
   schedule, so the one-port RAM never meets two requests.
+
+Registers
+---------
+
+``npa_tfm_regs`` holds the register file, and ``npa_tfm_regs_axi`` in front of
+it takes one AXI4-Lite transaction at a time. The slave has three states:
+
+========== ================================================================
+State      Action
+========== ================================================================
+idle       takes AW, W and AR into holding flops; a write with both
+           halves goes to serve first, else a held read
+serve      one cycle; the register file decodes the address, writes and
+           forms the read data and the response combinationally
+respond    holds ``BVALID`` or ``RVALID`` until the handshake
+========== ================================================================
+
+The readies come from the state and the holding flops only. ARREADY is low
+while half a write is held, and AWREADY and WREADY are low while a read is
+owed, so a write that meets a read goes first and the read follows it at once.
+
+The shadowed settings are sixteen 32-bit words masked to their fields, and the
+active copy is loaded from them at a commit. Synthesis removes the masked bits.
+The grid check is formed on the next value of the shadow and registered, so
+the flop that gates a commit always matches the current shadow. The NX x NZ
+and list products are small (9 x 13 and 8 x 8 bits) and fit the cycle with the
+write merge ahead of them.
+
+Each table (``npa_tfm_regs_table``) is a shadow and an active copy in flops,
+because the active copies drive every lane in parallel. At the default build
+the four tables hold 2 x (64 x 36 + 256) flops. The read path is an ``NCH``-way
+multiplexer on the shadow, selected by the held address.
+
+Events are single-cycle pulses from the units. Counters saturate at 2^32 - 1.
+A clearing write and an event in the same cycle resolve in favour of the event.
+
+Sequencer
+---------
+
+``npa_tfm_seq`` keeps one shot state machine with the phases of ``STATUS``:
+
+========== ========================= =============================================
+Phase      Leaves on                 Goes to
+========== ========================= =============================================
+idle       accepted trigger t        setup
+setup      strobe with the setup     capture; ``cap_start_o`` and the shot count
+           count past T_SETUP        in that cycle, fire two cycles later
+capture    ``cap_done_i``            process; ``proc_start_o`` one cycle later
+process    ``accum_done_i``, or      idle; the list position advances, or the
+           ``out_done_i`` on the     frame ends
+           last shot
+========== ========================= =============================================
+
+An abort or a watchdog takes any phase to idle in the cycle it is acted on, and
+the unit aborts (``cap_abort_o``, ``proc_abort_o`` and ``frame_abort_o``) leave
+one cycle later when a frame was in progress. The frame flags (armed, the
+disarm request and the frame in progress) sit beside the shot state.
+
+The external trigger passes ``npa_sync``, an edge detect and one flop, which
+puts it in cycle c + 3. The internal timer, the watchdog and the fire width are
+down counters that reload, so no wide compare is needed. The shot descriptor
+is formed in every setup cycle from the active settings, which are stable from
+t + 1 on. The transmit element is ``TX_FIRST`` plus a running sum of the
+stride.
+
+Top level
+---------
+
+``npa_tfm_top`` releases its internal reset through ``npa_reset_sync`` and
+drives every unit from it. Every output of the block comes from flops reset by the
+internal reset, except the AXI readies, which are gated by it, so nothing is
+offered or taken in reset and every port accepts in the first cycle after.
+The top holds no logic beyond the wiring of the seven units by name.
