@@ -840,6 +840,7 @@ package npa_tfm_tb_env_pkg;
       int problems;
       problems = npa_tfm_model_problems(model);
       if (problems != 0) fail($sformatf("%0d faults of the event sequence in the model", problems));
+      if (npa_tfm_model_in_frame(model) != 0) fail("a frame that fired never completed");
       if (npa_tfm_model_beats_outstanding(model) != 0) begin
         fail($sformatf("%0d predicted beats never left", npa_tfm_model_beats_outstanding(model)));
       end

@@ -25,6 +25,7 @@ task t_tfm_read_corner(int kind);
   g.length = 64;
   g.start = 0;
   g.t0 = 0;
+  g.aperture = 4095;
   configure(g);
 
   tx = g.tx_first;
