@@ -1,3 +1,4 @@
+`timescale 1ns / 1ps
 package npa_tfm_model_dpi_pkg;
 
   // MODEL LIFETIME

@@ -1,4 +1,5 @@
 // Drivers, monitors and scoreboard of the TFM engine testbench.
+`timescale 1ns / 1ps
 package npa_tfm_tb_env_pkg;
   import npa_tfm_model_dpi_pkg::*;
 

@@ -1,4 +1,5 @@
 // Testbench view of the TFM engine ports, sized for the largest build.
+`timescale 1ns / 1ps
 interface npa_tfm_tb_if (
     input logic clk
 );

@@ -1,4 +1,5 @@
 // Top-level tests of the TFM engine.
+`timescale 1ns / 1ps
 package npa_tfm_tb_tests_pkg;
   import npa_tfm_model_dpi_pkg::*;
   import npa_tfm_tb_env_pkg::*;
