@@ -29,7 +29,9 @@ TEST_TARGETS :=
 
 include tools/flow.mk
 include model/tfm/tfm_model.mk
+include dv/tfm/unit/dgen/dgen.mk
 include dv/tfm/tb/tb.mk
+include dv/tfm/harness/harness.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 

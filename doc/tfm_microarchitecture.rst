@@ -216,6 +216,191 @@ Port                        Dir    Type                      Meaning
 ``empty_o``                 out    1                         FIFO and closing slot empty
 =========================== ====== ========================= =======================================
 
+Capture
+-------
+
+Every lane of ``npa_tfm_capture`` (``npa_tfm_capture_lane``) runs the
+channel's DC removal and gain trim in ``npa_chan_trim``, the module that the
+beamformer's channel lanes use, so both blocks process a channel bit for bit
+alike. The processed sample z enters a delay line of 2H + 1 = 63 samples four
+cycles after its strobe. The line is not reset. A fill flag per tap, shared by
+all lanes, masks an older tap that no sample has reached since reset, which
+gives the zeros that the specification defines before wall index 0.
+
+The sample control (stage valids, DC shift, Hilbert phase, coefficient select,
+fill flags, capture marks and the write index) is built once in
+``npa_tfm_capture`` and fanned out to the lanes.
+
+Hilbert schedule
+~~~~~~~~~~~~~~~~
+
+Each lane has ceil(16 / ``CPS``) multipliers. After a sample enters the line,
+a phase counter runs for ``CPS`` cycles, and in phase p multiplier m takes
+coefficient k = p * ceil(16 / ``CPS``) + m. Slots with k >= 16 get a zero
+coefficient and a zero pair.
+
+=== ============ ====================================
+CPS Multipliers  Coefficients by phase
+=== ============ ====================================
+2   8            0-7, 8-15
+3   6            0-5, 6-11, 12-15
+4   4            0-3, 4-7, 8-11, 12-15
+5   4            0-3, 4-7, 8-11, 12-15, none
+6   3            0-2, 3-5, ..., 15
+7   3            0-2, 3-5, ..., 15, none
+8   2            0-1, 2-3, ..., 14-15
+=== ============ ====================================
+
+The coefficient of each multiplier is selected once for all lanes and
+registered beside the pre-add stage. Each multiplier keeps its own accumulator
+over the phases, so no stage holds more than one adder. The rounding constant
+2^14 enters with the first product of multiplier 0, which saves a rounding
+stage. The accumulators then go through ``npa_adder_tree`` (ceil(log2
+multipliers) levels), and the last stage shifts by 15 and saturates Q. I is
+the centre tap z[W], taken in phase 0 and carried beside the sum.
+
+==================== ==================================================
+Cycle after strobe   Stage
+==================== ==================================================
+1 to 4               ADC word and gain taken, DC subtract, gain multiply,
+                     round and saturate (``npa_chan_trim``)
+4                    z enters the delay line
+5 + p                pre-add of phase p, z[W - 2k - 1] - z[W + 2k + 1]
+6 + p                17 x 16 multiply
+7 + p                accumulate
+CPS + 7              tree, one adder level per cycle
+CPS + 7 + levels     shift, saturate, I and Q registered
+CPS + 8 + levels     row write (four samples a row)
+==================== ==================================================
+
+A strobe that comes fewer than ``CPS`` cycles after the last restarts the
+phases. That sample's Q is then not specified, but every strobe still gives
+exactly one analytic sample, so the capture keeps its framing.
+
+Capture control
+~~~~~~~~~~~~~~~
+
+``cap_start_i`` comes with the fire strobe (W = F). A strobe counter starts at
+0 there and marks the strobes W = F + S + H to F + S + L - 1 + H. Each mark
+travels in a shift register beside the sample pipeline and meets its own
+analytic sample in the output register, where a shared write index gives the
+slot, the bank (row parity) and the row address. The bounds are registered from
+``START`` and ``LENGTH`` ahead of the fire strobe, which is safe because those
+settings change only at a commit between frames.
+
+``cap_done_o`` is high in the cycle after the last row is written, that is
+``CPS`` + 9 + ceil(log2(ceil(16 / ``CPS``))) cycles after the strobe
+W = F + S + L - 1 + H (15 cycles at the default build). ``cap_abort_i`` clears
+the marks in flight, so no row is written after it and no ``cap_done_o``
+follows. The frame overrange flag ORs ``adc_ovr_i`` over the strobes
+W = F + S to F + S + L - 1 and is cleared by a first-transmit start.
+
+A-scan memory and window read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane has two ``npa_ram_1rw`` banks of ``ASCAN_DEPTH`` / 8 rows of 128
+bits (256 x 128 at the default build). Row r holds capture samples 4r to
+4r + 3, sample 4r + i in bits 32i to 32i + 31 with I in the low half, and goes
+to bank r mod 2 at address r / 2. A lane is written only during capture and read
+only during processing, which an assertion checks, so a one-port bank meets
+at most one access per cycle.
+
+For a read of sample k in row r, bank r mod 2 is read at r / 2 and the other
+bank at the address of row r + 1, so samples k and k + 1 are both present
+whatever the offset. The bank outputs are ordered by the parity of r, the two
+samples are selected by k mod 4 and muxed to zero by ``rd_zero_i``, and
+``win_o`` is registered two cycles after ``rd_valid_i`` (``CapRdLat``).
+
+Delay generator
+---------------
+
+``npa_tfm_dgen`` forms one pixel per cycle from lattice entries, each the
+one-way delay T(i, y) with its aperture bit. Its submodules are
+``npa_tfm_dgen_mul`` (the start values), ``npa_tfm_dgen_pipe`` (one entry
+pipeline with its bank, instantiated twice) and the widths in
+``npa_tfm_dgen_pkg``.
+
+Start values
+~~~~~~~~~~~~
+
+On ``cap_start_i`` seven shift-and-add multipliers start, one multiplier bit
+per cycle: (``NCH`` - 1) DX, DX^2, DZ^2, Z0^2, (2 Z0 + DZ) DZ, G Z0 and G DZ.
+Once the first of them is done, X of lattice index -M(``NCH`` - 1) is formed,
+and two more multipliers give its square and (2 X + DX) DX. Row 0 is loaded in
+cycle D_SETUP = ceil(log2 ``NCH``) + 30 after ``cap_start_i``. Nothing is
+multiplied per entry or per row.
+
+A row stepper holds Z(y)^2, its first difference and G Z(y) of the next row to
+load, and steps them by 2 DZ^2 and G DZ at each load.
+
+Entry pipelines
+~~~~~~~~~~~~~~~
+
+Each pipeline holds X(i), X(i)^2 and the first difference 2 X(i) DX + DX^2,
+which it steps by 2 DX^2 whenever it emits an entry. A row is loaded by copying
+the start values and the row's Z^2 and G Z from the stepper. In the tables
+below, cycles count from the emission of an entry, and each row gives the cycle
+in which a result is held in registers.
+
+===== ================================================= =======================
+Cycle Stage                                             Widths
+===== ================================================= =======================
+0     recurrence registers hold entry i                 X 27 signed, X^2 52,
+                                                        difference 46 signed
+1     X^2 + Z^2, abs(X)                                 radicand 60, abs(X) 26
+2     aperture bit abs(X) * 1024 <= G Z                 G Z 41
+3..32 exact square root (``npa_isqrt``, one bit a       T 30
+      stage)
+33    the bank holds the entry as its newest            31 bits an entry
+===== ================================================= =======================
+
+The bank of a pipeline is a shift register of 4(``NCH`` - 1) + 1 entries that
+moves only when its own pipeline delivers an entry. Lane r reads the entry
+M r places behind the newest, selected by M from three taps. The two banks hold
+15,686 flip-flops at ``NCH`` 64.
+
+Scan control
+~~~~~~~~~~~~
+
+Each pipeline is idle, in prefill, ready or in the body of its row. The
+pipeline of the current row emits column j with entry j while the issue
+conditions hold, that is, processing has started and, during the last
+transmit, ``issue_ok_i`` is high at the first column of a group. In the cycle
+in which it emits column 0, the other pipeline loads the next row and then
+emits the M(``NCH`` - 1) prefill entries, one per cycle, whatever the issue
+conditions. A pixel's control (pipeline, tag) follows it on a line of 33
+registers to the cycle in which its bank holds entry j.
+
+``issue_beat_o`` is registered. It is high in the cycle after the first pixel
+of a group was emitted, which is the cycle after ``issue_ok_i`` was sampled.
+The next group samples ``issue_ok_i`` four cycles later at the earliest, so
+the output unit must count the announced beat within three cycles. The group's
+first read request follows ``issue_beat_o`` by 35 cycles.
+
+Read positions
+~~~~~~~~~~~~~~
+
+===== ================================================= =======================
+Cycle Stage                                             Widths
+===== ================================================= =======================
+34    lane taps T_r, and lane e's tap plus C            C = T0 - 1024 S + 32,
+                                                        28 signed
+35    P + 32 for every lane                             32 signed
+36    ``rd_valid_o``, ``rd_index_o``, ``rd_zero_o``     k 22 signed
+38    ``sum_valid_o``, ``phase_o``, ``active_o``,
+      ``tag_o`` (``CapRdLat`` = 2 after the read)
+===== ================================================= =======================
+
+The +32 of the rounding is folded into C, so P is rounded with the adds that
+form it. ``rd_zero_o`` bit 2r is sample k of lane r and bit 2r + 1 is sample
+k + 1.
+
+``proc_abort_i`` sends every pipeline to idle and clears the valid bits of the
+control line and of the stages after the banks, so no output is valid from the
+next cycle on. Entries still in the square roots fall into the banks, where the
+next row's prefill overwrites them before any pixel reads them. ``cap_start_i``
+restarts the setup in the same way.
+
 Invariants
 ----------
 
@@ -227,3 +412,76 @@ Invariants
   closing slot, has room for one more beat, so the FIFO never refuses a beat.
 * The image memory sees one read and one write per four cycles on a fixed
   schedule, so the one-port RAM never meets two requests.
+
+Registers
+---------
+
+``npa_tfm_regs`` holds the register file, and ``npa_tfm_regs_axi`` in front of
+it takes one AXI4-Lite transaction at a time. The slave has three states:
+
+========== ================================================================
+State      Action
+========== ================================================================
+idle       takes AW, W and AR into holding flops; a write with both
+           halves goes to serve first, else a held read
+serve      one cycle; the register file decodes the address, writes and
+           forms the read data and the response combinationally
+respond    holds ``BVALID`` or ``RVALID`` until the handshake
+========== ================================================================
+
+The readies come from the state and the holding flops only. ARREADY is low
+while half a write is held, and AWREADY and WREADY are low while a read is
+owed, so a write that meets a read goes first and the read follows it at once.
+
+The shadowed settings are sixteen 32-bit words masked to their fields, and the
+active copy is loaded from them at a commit. Synthesis removes the masked bits.
+The grid check is formed on the next value of the shadow and registered, so
+the flop that gates a commit always matches the current shadow. The NX x NZ
+and list products are small (9 x 13 and 8 x 8 bits) and fit the cycle with the
+write merge ahead of them.
+
+Each table (``npa_tfm_regs_table``) is a shadow and an active copy in flops,
+because the active copies drive every lane in parallel. At the default build
+the four tables hold 2 x (64 x 36 + 256) flops. The read path is an ``NCH``-way
+multiplexer on the shadow, selected by the held address.
+
+Events are single-cycle pulses from the units. Counters saturate at 2^32 - 1.
+A clearing write and an event in the same cycle resolve in favour of the event.
+
+Sequencer
+---------
+
+``npa_tfm_seq`` keeps one shot state machine with the phases of ``STATUS``:
+
+========== ========================= =============================================
+Phase      Leaves on                 Goes to
+========== ========================= =============================================
+idle       accepted trigger t        setup
+setup      strobe with the setup     capture; ``cap_start_o`` and the shot count
+           count past T_SETUP        in that cycle, fire two cycles later
+capture    ``cap_done_i``            process; ``proc_start_o`` one cycle later
+process    ``accum_done_i``, or      idle; the list position advances, or the
+           ``out_done_i`` on the     frame ends
+           last shot
+========== ========================= =============================================
+
+An abort or a watchdog takes any phase to idle in the cycle it is acted on, and
+the unit aborts (``cap_abort_o``, ``proc_abort_o`` and ``frame_abort_o``) leave
+one cycle later when a frame was in progress. The frame flags (armed, the
+disarm request and the frame in progress) sit beside the shot state.
+
+The external trigger passes ``npa_sync``, an edge detect and one flop, which
+puts it in cycle c + 3. The internal timer, the watchdog and the fire width are
+down counters that reload, so no wide compare is needed. The shot descriptor
+is formed in every setup cycle from the active settings, which are stable from
+t + 1 on. The transmit element is ``TX_FIRST`` plus a running sum of the
+stride.
+
+Top level
+---------
+
+``npa_tfm_top`` releases its internal reset through ``npa_reset_sync`` and
+drives every unit from it. Every output of the block comes from flops reset by the
+internal reset, except the AXI readies, which are gated by it, so nothing is
+offered or taken in reset and every port accepts in the first cycle after.
+The top holds no logic beyond the wiring of the seven units by name.
