@@ -185,6 +185,3 @@ Limits
   committed ``TX_COUNT`` becomes zero while armed is not predicted, and
   ``CNT_OVERRUN`` is compared only in ``t_tfm_overrun``, where the testbench
   places each trigger itself.
-- The period tests need T_CAP and T_PROC_LAST, which the specification does
-  not give yet. Until it does they fail after printing the measured shot
-  times.

@@ -10,12 +10,18 @@ package npa_tfm_tb_env_pkg;
   localparam int TrigOutCycles = 16;
   localparam int FifoBeats = 512;
 
-  // Pipeline constants of the processing schedule, -1 while the specification
-  // leaves them open. D_SETUP is ceil(log2 NCH) + 30.
-  localparam int DSetupBase = 30;
-  localparam int TCap = -1;
-  localparam int TProc = -1;
-  localparam int TProcLast = -1;
+  // Pipeline constants of the processing schedule
+  function automatic int d_setup(int nch);
+    return $clog2(nch) + 30;
+  endfunction
+
+  function automatic int t_cap(int cps);
+    return cps + 10 + $clog2((16 + cps - 1) / cps);
+  endfunction
+
+  function automatic int t_proc_last(int nch);
+    return 3 * $clog2(nch) + 72;
+  endfunction
 
   // REGISTER MAP
   localparam int unsigned RegId = 'h000;
@@ -717,17 +723,16 @@ package npa_tfm_tb_env_pkg;
       wr(RegCmd, CmdArm);
     endtask
 
-    // Shortest shot period of the specification, or -1 while its constants are open
+    // Shortest shot period of the specification
     function longint shot_min(grid_t g);
       longint row;
       longint capture;
       longint prefill;
       row = g.nx > g.pitch_m * (nch - 1) + 1 ? g.nx : g.pitch_m * (nch - 1) + 1;
-      if (TCap < 0 || TProcLast < 0) return -1;
-      capture = longint'(g.start + g.length - 1 + HilbertDelay) * cps + TCap;
-      prefill = $clog2(nch) + DSetupBase + g.pitch_m * (nch - 1) + 1;
+      capture = longint'(g.start + g.length - 1 + HilbertDelay) * cps + t_cap(cps);
+      prefill = d_setup(nch) + g.pitch_m * (nch - 1) + 1;
       return SetupCycles + cps + (capture > prefill ? capture : prefill) + longint'(g.nz - 1) * row +
-             g.nx + TProcLast;
+             g.nx + t_proc_last(nch);
     endfunction
 
     // A period that no shot of these settings reaches, for frames that are not

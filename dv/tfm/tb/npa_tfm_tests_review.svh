@@ -119,10 +119,6 @@ task t_tfm_period(bit wide);
   end
   period = shot_min(g);
   $display("figure %s: longest fire-to-fire interval %0d cycles, T_SHOT_MIN %0d", test_name, longest, period);
-  if (period < 0) begin
-    fail("T_CAP and T_PROC_LAST are open in the specification, so T_SHOT_MIN cannot be formed");
-    return;
-  end
   if (longest > period) fail($sformatf("a shot took %0d cycles, more than T_SHOT_MIN %0d", longest, period));
 
   // At exactly T_SHOT_MIN no trigger is lost.
@@ -293,6 +289,9 @@ task t_tfm_throughput();
       frame_time[1] - frame_time[0] > 2 * shot_time + 2 * cps) begin
     fail($sformatf("frame time not linear in the transmit count: %0d and %0d cycles, shot %0d",
                    frame_time[0], frame_time[1], shot_time));
+  end
+  if (shot_time > shot_min(g)) begin
+    fail($sformatf("shot time %0d cycles, more than T_SHOT_MIN %0d", shot_time, shot_min(g)));
   end
   if (nch == 64 && cps == 4 && ascan_depth == 2048 && npix_max == 65536 && 64 * shot_time > target) begin
     fail($sformatf("a frame of 64 transmits takes %0d cycles, target %0d", 64 * shot_time, target));
