@@ -1,0 +1,258 @@
+TFM scene harness
+=================
+
+The TFM scene harness ``npa_tfm_sim`` runs ``npa_tfm_top``, built by Verilator,
+on full-matrix data that it synthesizes from the beamformer harness's scene
+machinery (``dv/harness/scene.*`` and ``echo.*``, linked as a library). It
+loads the frame settings through the AXI4-Lite port as firmware would, lets the
+internal timer trigger the shots, adds the echo of every element from the fire
+strobes that the design drives, and compares every image beat with the C++
+model of the engine. A Python reference then forms the same frames in
+double precision, once with the engine's Hilbert FIR and once with
+``scipy.signal.hilbert``, and prints the image error and the location of each
+point reflector.
+
+::
+
+   make tfm-sim BLOCK=tfm
+   build/npa_tfm_sim --scene tfm_long_under --seed 5 --dump out/
+
+``make tfm-sim BLOCK=tfm`` builds ``$(BUILD_DIR)/npa_tfm_sim`` for the build
+given to make and places ``build/npa_tfm_sim`` for the default build.
+``make test BLOCK=tfm`` runs ``tfm-scene-test``, which runs the scenes
+``dv/tests/cases/tfm_*.scene`` on their own seeds, ``TFM_SCENE_JOBS`` at a
+time (4 by default), and fails when a scene fails or cannot run, or a target is
+missed. ``TFM_SCENES=NAME`` picks scenes. Logs and dumps go to
+``$(BUILD_DIR)/tfm_scenes``. ``make tfm-scene-model BLOCK=tfm`` runs the same
+scenes on the model alone, from a harness build that holds no design
+(``$(BUILD_DIR)/npa_tfm_sim_model``), with logs in
+``$(BUILD_DIR)/tfm_scenes_model``.
+
+==================== =============================================================
+Option               Meaning
+==================== =============================================================
+``--scene NAME``     scene in ``dv/tests/cases``, or a path to a scene file
+``--seed N``         replaces the scene's seed
+``--dump DIR``       folder for the run's data, images and figures, default
+                     ``build/tfm_sim/NAME``
+``--model-only``     runs the model without the design
+``--python EXE``     Python for ``model/tfm_grid.py`` and the reference, default
+                     ``python3``
+==================== =============================================================
+
+Grid script
+-----------
+
+``model/tfm_grid.py`` turns a grid in millimetres into the shadowed settings of
+the engine. It prints a register table, or JSON with ``--json``, which the
+harness reads. Distances become one-way delays in samples with ten fraction
+bits, ``round(d * fs / v * 1024)``.
+
+===================== ===========================================================
+Option                Meaning
+===================== ===========================================================
+``--velocity``        m/s
+``--pitch``           element pitch in mm
+``--channels``        ``NCH`` of the build, default 64
+``--elements``        elements of the array, 0 takes ``NCH``
+``--cps``, ``--fs``   cycles per sample, and the sample rate (0 is 384 MHz / CPS)
+``--fnumber``         F-number of the aperture, 0 opens it fully
+``--x=LOW:HIGH``      lateral span in mm from the array centre
+``--z=LOW:HIGH``      depth of the first and the last row in mm
+``--nx``, ``--nz``    columns and rows, ``--nx`` from the span when left out
+``--m``               columns per element pitch (``PITCH_M``)
+``--start``           S in samples
+``--length``          L in samples
+``--t0``              round-trip correction in samples
+``--tx``              transmit list ``FIRST[:COUNT[:STRIDE]]``
+``--out-shift``,      the registers of the same name
+``--fire-width``,
+``--shot-period``,
+``--dc-shift``
+``--depth``,          ``ASCAN_DEPTH`` and ``NPIX_MAX`` of the build, for the grid
+``--npix-max``        check
+``--json``            JSON with the registers, their offsets and the grid in mm
+===================== ===========================================================
+
+The column step is the pitch over M, because the engine places element r at
+lattice index M r. Element 0 lies at -(N - 1) p / 2 from the array centre, and
+the columns are centred on the middle of ``--x``. ``X_OFF`` is column 0 less
+element 0, ``Z0`` the first row, ``DZ`` the row step, and ``APERTURE`` is
+``round(1024 / (2 F))`` capped at 4095. The script refuses a grid that a commit
+would refuse, and a value that does not fit its field. It also prints the pitch
+as the rounded ``DX`` gives it, and the span of read positions that the grid
+needs, with a warning when part of it falls outside the capture. Reads outside
+the capture are zero in the engine, so the warning is harmless where the
+aperture leaves those pairs out.
+
+Scene files
+-----------
+
+A TFM scene uses the beamformer's scene format (velocity, pitch, elements,
+``fs``, pulse, noise, seed, ``ready`` and the ``point``, ``sdh`` and
+``backwall`` lines) and adds keys that start with ``tfm.``. A scene with any
+``tfm.`` key needs no law set.
+
+================== ==============================================================
+Key                Meaning
+================== ==============================================================
+``tfm.x``          lateral span in mm, as ``--x``
+``tfm.z``          depth span in mm, as ``--z``
+``tfm.nx``         columns, from the span when left out
+``tfm.nz``         rows
+``tfm.m``          ``PITCH_M``
+``tfm.fnumber``    F-number
+``tfm.tx``         transmit list
+``tfm.start``      S
+``tfm.length``     L
+``tfm.t0``         correction in samples, ``auto`` (the default) for
+                   T_TX / CPS plus the lag of the synthesized pulse
+``tfm.out_shift``  ``OUT_SHIFT``
+``tfm.dc_shift``   ``DC_SHIFT``
+``tfm.fire_width`` ``FIRE_WIDTH``
+``tfm.rx_weight``  ``flat`` (1023) or ``hann``
+``tfm.tx_weight``  ``flat`` or ``hann``
+``tfm.frames``     frames in the run, each armed after the last one ended
+================== ==============================================================
+
+The first ``ready`` value is the chance that ``m_img_tready_i`` is high in a
+cycle.
+
+Operation
+---------
+
+A run goes through these steps.
+
+#. The scene is read and ``model/tfm_grid.py`` gives the register values. The
+   harness sets ``SHOT_PERIOD`` to T_SETUP + CPS + (S + L - 1 + H) CPS +
+   NZ T_ROW + 4096, which is longer than any shot while the pipeline constants
+   are open.
+#. Reset, then the ports are checked to be quiet while the reset is asserted.
+   Strobes start every CPS cycles and run to the end.
+#. ID and PARAM0 are read and checked against the build.
+#. CTRL, IRQ_ENABLE, every shadowed setting, the receive and transmit weights
+   and the gain trims (0x4000) are written, then CMD.COMMIT. ERR.COMMIT_REFUSED
+   must stay clear. The model gets the same writes in the same order.
+#. For each frame, CMD.ARM is written and the clock runs until the frame's
+   last beat is taken, within a budget of four shot periods a transmit.
+   IRQ must be high afterwards, and IRQ_STATUS is cleared.
+#. The clock runs four more shot periods, at most 100,000 cycles, and no beat
+   may leave.
+
+Every fire strobe is checked as it comes. Exactly one element fires, its
+strobe rises T_TX cycles after an ADC strobe, it is ``FIRE_WIDTH`` cycles wide,
+and the elements follow the transmit list. The wall index of that ADC strobe is
+the fire index F, which goes to the model, and the echo synthesis places the
+pulse at the rising edge of ``fire_o``. The image sink checks that ``tvalid``
+holds its beat until taken and that ``tlast`` is low while ``tvalid`` is low.
+
+Each frame of the stream must have NX NZ / 4 beats with FRAME_START on the
+first, ROW_START on the first of every row, TRUNCATED clear, and OVERRANGE on
+the last exactly when a channel had its overrange bit set within a capture
+window of the frame. The design's beats are compared with the model's in order,
+with data, TUSER and TLAST. The first ten differences are printed with their
+frame, row and column.
+
+The run writes ``fmc.i16`` (every strobe of every channel), ``run.json`` (the
+fires, weights, reflectors and the grid script's output) and the frames as
+``image_engine_N.u16`` and ``image_model_N.u16`` to the dump folder, and then
+runs ``dv/tfm/scipy/npa_tfm_ref.py`` on it. In a model-only run the model's
+frames are the engine's, and the harness fires each shot one timer period after
+the last on the wall index.
+
+References and figures
+----------------------
+
+``npa_tfm_ref.py`` forms three images of every frame from the dumped ADC words,
+following the channel processing, analytic samples, delays and pixel sum of the
+TFM interface specification.
+
+* The fixed-point image follows every rounding and width of the specification.
+  It is written without the model's code, and the engine's frame must match it
+  pixel for pixel, so a frame is checked against two implementations.
+* The same-algorithm reference uses the same grid and the same integer read
+  positions (P, p16, k and f), with the gain trim, Hilbert FIR, interpolation,
+  weights, magnitude and output shift in double precision and no rounding or
+  saturation.
+* The SciPy reference is the same with Q taken from ``scipy.signal.hilbert`` of
+  the whole processed stream of each channel.
+
+The image error is -20 log10(e / 65535), where e is the RMS over all pixels of
+the engine's image less the reference. The target is at least 66 dB against the
+same-algorithm reference for every scene. The error against the SciPy
+reference is printed for information, and it mostly measures the band edges of
+the 63-tap FIR. An image equal to its reference prints 999 dB.
+
+For the location figure, the nearest pixel of a point reflector is found from
+the grid as programmed, and the 5 x 5 pixels centred on it (cut at the grid
+edge) are searched. The reflector is located when the nearest pixel is larger
+than every other pixel of that window. A tie counts as a miss, and so does a
+reflector outside the grid. The target is 95% of the point reflectors of all
+scenes together. Every point reflector in the scenes lies 0.15 of a step from a
+pixel centre in both directions, because one that lies midway between two pixels
+has no nearest pixel and would be located by chance.
+
+The scene test holds the worst scene's error to the target and the sum of the
+location counts to 95%. A miss fails unless ``dv/known_issues.tsv`` has a
+``tfm-error-target`` or ``tfm-location-target`` row for the build.
+
+Scenes
+------
+
+All scenes use a pulse of 60% bandwidth, a 0.6 mm pitch, noise at -66 to
+-70 dBFS, ADC quantization, element directivity, and 16 or 8 transmits. Points
+are at -20 dBFS at an element (-14 dBFS in the corner scenes). The pulse is at
+5 MHz, and at 10 MHz in the corner scenes, whose sample rate is 192 MHz. A 5 MHz
+pulse at 192 MHz lies partly below 0.03125 of the sample rate, where the band of
+the default Hilbert table starts, and the SciPy figure of those scenes fell to
+50 dB with it.
+
+=================== ====== ======== ======= === ======== ========= ====== ===========================
+Scene               m/s    Elements Grid    M   Transmit S, L      Points Depth and place
+=================== ====== ======== ======= === ======== ========= ====== ===========================
+tfm_long_under      5,900  64       64 x 64 1   2:16:4   0, 1024   12     5 to 25 mm, under, 2 frames
+tfm_long_side       5,900  64       64 x 64 1   2:16:4   900, 2048 12     30 to 60 mm, under and
+                                                                          beside (x to 43 mm)
+tfm_shear_under     3,240  64       64 x 64 2   2:16:4   0, 1536   12     5 to 20 mm, under
+tfm_shear_side      3,240  64       64 x 64 1   2:16:4   1350,     12     24 to 40 mm, under and
+                                                         2048             beside (x to 39 mm)
+tfm_holes_wall      5,900  64       64 x 64 1   0:16:4   0, 1280   0      three holes at 10 to 22 mm,
+                                                                          back wall at 30 mm, Hann
+                                                                          weights
+tfm_corner_long     5,900  16       32 x 16 1   0:8:2    480, 512  6      8.5 to 12.5 mm, under
+tfm_corner_shear    3,240  16       32 x 32 1   1:8:2    680, 512  6      6 to 8.5 mm, under
+=================== ====== ======== ======= === ======== ========= ====== ===========================
+
+The array spans 37.8 mm at 64 elements, so a point beyond 18.9 mm from the
+centre lies beside it. The corner scenes fix the sample rate at 192 MHz, so they
+run alike on every build. The default build runs all seven scenes, with 60 point
+reflectors. Other builds run the two corner scenes, because the other scenes
+need 64 channels and 2,048 capture samples. At the default build the model-only
+run of the seven scenes takes about 90 s with four jobs, most of it in the
+Python references.
+
+Results
+-------
+
+The table gives the figures of ``make tfm-scene-model BLOCK=tfm`` (the model
+alone). The engine's frames matched the fixed-point reference pixel for pixel in
+every scene, and every stream and frame check passed.
+
+============================== ============== ================ ============
+Build                          Image error    SciPy reference  Location
+============================== ============== ================ ============
+default (NCH 64, CPS 4)        104.7 dB worst 76.3 dB worst    59 of 60
+NCH 16, CPS 2, ADC_W 14,       105.5 dB worst 76.4 dB worst    12 of 12
+ASCAN_DEPTH 512, NPIX_MAX 4096
+============================== ============== ================ ============
+
+The missed point is s4 of ``tfm_long_side`` at (39.9, 38.0) mm, 21 mm beside
+the array, whose largest pixel is one column nearer the array and one row
+deeper. The output shift of each scene puts the reference peak between -10 and
+-3 dBFS. The image error is far above the target because the output step (4 to 64
+image units, at an ``OUT_SHIFT`` of 2 to 6) is much coarser than the rounding
+inside the sum.
+
+The figures of the design in the loop (``make test BLOCK=tfm``, target
+``tfm-scene-test``) are not yet measured, because ``npa_tfm_top`` was not in
+the tree when this note was written.
