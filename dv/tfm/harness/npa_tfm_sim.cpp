@@ -516,6 +516,10 @@ int run(const Options& options) {
     }
     for (int i = 0; i < 4; i++) bench.tick();
     checks.check((bench.read(kErr) & kErrCommitRefused) == 0, "the commit was refused");
+    bench.write(kIrqStatus, 0x3F);
+    model.write(kIrqStatus, 0x3F);
+    for (int i = 0; i < 4; i++) bench.tick();
+    checks.check(!bench.irq(), "irq_o stays high after IRQ_STATUS was cleared");
 
     const uint64_t budget = uint64_t(frame.tx_count) * shot_period * 4 + 200000;
     for (int f = 0; f < frame.frames; f++) {
