@@ -221,15 +221,18 @@ tfm_holes_wall      5,900  64       64 x 64 1   0:16:4   0, 1280   0      three 
                                                                           weights
 tfm_corner_long     5,900  16       32 x 16 1   0:8:2    480, 512  6      8.5 to 12.5 mm, under
 tfm_corner_shear    3,240  16       32 x 32 1   1:8:2    680, 512  6      6 to 8.5 mm, under
+tfm_corner_dc       5,900  16       32 x 16 1   0:8:2    480, 512  6      9 to 13.5 mm, under, ADC
+                                                                          offset of 40 codes,
+                                                                          ``DC_SHIFT`` 5, 2 frames
 =================== ====== ======== ======= === ======== ========= ====== ===========================
 
 The array spans 37.8 mm at 64 elements, so a point beyond 18.9 mm from the
 centre lies beside it. The corner scenes fix the sample rate at 192 MHz, so they
-run alike on every build. The default build runs all seven scenes, with 60 point
-reflectors. Other builds run the two corner scenes, because the other scenes
-need 64 channels and 2,048 capture samples. At the default build the model-only
-run of the seven scenes takes about 90 s with four jobs, most of it in the
-Python references.
+run alike on every build. The default build runs all eight scenes, with 66 point
+reflectors. Other builds run the three corner scenes, because the others need
+64 channels and 2,048 capture samples. At the default build the model-only run
+of the eight scenes takes about 90 s with four jobs, most of it in the Python
+references.
 
 Results
 -------
@@ -241,17 +244,19 @@ every scene, and every stream and frame check passed.
 ============================== ============== ================ ============
 Build                          Image error    SciPy reference  Location
 ============================== ============== ================ ============
-default (NCH 64, CPS 4)        104.7 dB worst 76.3 dB worst    59 of 60
-NCH 16, CPS 2, ADC_W 14,       105.5 dB worst 76.4 dB worst    12 of 12
+default (NCH 64, CPS 4)        91.6 dB worst  76.3 dB worst    65 of 66
+NCH 16, CPS 2, ADC_W 14,       93.0 dB worst  76.4 dB worst    18 of 18
 ASCAN_DEPTH 512, NPIX_MAX 4096
 ============================== ============== ================ ============
 
 The missed point is s4 of ``tfm_long_side`` at (39.9, 38.0) mm, 21 mm beside
 the array, whose largest pixel is one column nearer the array and one row
 deeper. The output shift of each scene puts the reference peak between -10 and
--3 dBFS. The image error is far above the target because the output step (4 to 64
-image units, at an ``OUT_SHIFT`` of 2 to 6) is much coarser than the rounding
-inside the sum.
+-3 dBFS. The worst image error is that of ``tfm_corner_dc``, where the DC
+filter's estimate is floored in the engine and exact in the reference. The
+other scenes are at 104 to 107 dB, far above the target, because the output step
+(4 to 64 image units, at an ``OUT_SHIFT`` of 2 to 6) is much coarser than the
+rounding inside the sum.
 
 The figures of the design in the loop (``make test BLOCK=tfm``, target
 ``tfm-scene-test``) are not yet measured, because ``npa_tfm_top`` was not in
