@@ -8,7 +8,7 @@ TFM_SIM_RTL := $(wildcard rtl/tfm/*.sv rtl/lib/*.sv rtl/*.sv rtl/*.svh) $(RTL_F)
 TFM_SIM_MODEL_LIB := $(BUILD_DIR)/tfm_model/libnpa_tfm_model.a
 TFM_SIM_DEFINES := -DNPA_NCH=$(NCH) -DNPA_CPS=$(CLK_PER_SAMPLE) -DNPA_ADC_W=$(ADC_W) \
                    -DNPA_ASCAN_DEPTH=$(ASCAN_DEPTH) -DNPA_NPIX_MAX=$(NPIX_MAX)
-TFM_SIM_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/model -I$(CURDIR)/model/tfm -I$(CURDIR)/dv/harness $(TFM_SIM_DEFINES)
+TFM_SIM_CFLAGS := -std=c++17 -O2 -I$(CURDIR)/sw -I$(CURDIR)/model -I$(CURDIR)/model/tfm -I$(CURDIR)/dv/harness $(TFM_SIM_DEFINES)
 TFM_SIM_JOBS ?= 4
 TFM_SIM_MODEL_BIN := $(BUILD_DIR)/npa_tfm_sim_model
 TFM_SIM_MODEL_SRCS := $(filter-out %/tfm_bench.cpp,$(TFM_SIM_SRCS)) $(TFM_SIM_DIR)/tfm_bench_absent.cpp

@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "echo.h"
+#include "npa_tfm_regs.h"
 #include "scene.h"
 #include "tfm_bench.h"
 #include "tfm_model_link.h"
@@ -27,28 +28,24 @@ using npa_sim::Scene;
 namespace npa_tfm_sim {
 
 // REGISTER MAP
-constexpr uint32_t kId = 0x000;
-constexpr uint32_t kParam0 = 0x004;
-constexpr uint32_t kCtrl = 0x010;
-constexpr uint32_t kCmd = 0x014;
-constexpr uint32_t kErr = 0x01C;
-constexpr uint32_t kIrqStatus = 0x020;
-constexpr uint32_t kIrqEnable = 0x024;
-constexpr uint32_t kRxWeight = 0x400;
-constexpr uint32_t kTxWeight = 0x600;
-constexpr uint32_t kGainTrim = 0x800;
-constexpr uint32_t kIdValue = 0x4E505401;
-constexpr uint32_t kCmdArm = 1u << 0;
-constexpr uint32_t kCmdCommit = 1u << 3;
-constexpr uint32_t kErrCommitRefused = 1u << 3;
 constexpr uint32_t kUserFrameStart = 1u << 0;
 constexpr uint32_t kUserRowStart = 1u << 1;
 constexpr uint32_t kUserOverrange = 1u << 2;
 constexpr uint32_t kUserTruncated = 1u << 3;
+constexpr uint32_t kIrqAll = 0x3F;
 
-const char* const kShadowOrder[] = {"TX_LIST", "START",    "LENGTH",    "T0",         "GRID_NX",     "GRID_NZ",
-                                    "PITCH_M", "X_OFF",    "Z0",        "DX",         "DZ",          "APERTURE",
-                                    "OUT_SHIFT", "FIRE_WIDTH", "SHOT_PERIOD", "DC_SHIFT"};
+struct Shadowed {
+  const char* name;
+  uint32_t addr;
+};
+
+const Shadowed kShadowed[] = {
+    {"TX_LIST", NPA_TFM_TX_LIST},     {"START", NPA_TFM_START},         {"LENGTH", NPA_TFM_LENGTH},
+    {"T0", NPA_TFM_T0},               {"GRID_NX", NPA_TFM_GRID_NX},     {"GRID_NZ", NPA_TFM_GRID_NZ},
+    {"PITCH_M", NPA_TFM_PITCH_M},     {"X_OFF", NPA_TFM_X_OFF},         {"Z0", NPA_TFM_Z0},
+    {"DX", NPA_TFM_DX},               {"DZ", NPA_TFM_DZ},               {"APERTURE", NPA_TFM_APERTURE},
+    {"OUT_SHIFT", NPA_TFM_OUT_SHIFT}, {"FIRE_WIDTH", NPA_TFM_FIRE_WIDTH}, {"SHOT_PERIOD", NPA_TFM_SHOT_PERIOD},
+    {"DC_SHIFT", NPA_TFM_DC_SHIFT}};
 
 struct Options {
   std::string scene;
@@ -216,7 +213,9 @@ Frame frame_settings(const Scene& scene, const Build& build, const EchoSynth& sy
   text = run(" --shot-period=" + std::to_string(period));
 
   frame.grid_json = text;
-  for (const char* name : kShadowOrder) frame.registers[name] = uint32_t(json_number(text, name));
+  for (const Shadowed& setting : kShadowed) {
+    frame.registers[setting.name] = uint32_t(json_number(text, setting.name));
+  }
   const uint32_t list = frame.registers["TX_LIST"];
   frame.tx_first = list & 0xFF;
   frame.tx_count = (list >> 8) & 0xFF;
@@ -455,17 +454,15 @@ int run(const Options& options) {
 
   // Settings go to the model in the order the design takes them.
   std::vector<std::pair<uint32_t, uint32_t>> writes;
-  writes.push_back({kCtrl, 0});
-  writes.push_back({kIrqEnable, 0x3F});
-  for (size_t i = 0; i < sizeof kShadowOrder / sizeof kShadowOrder[0]; i++) {
-    writes.push_back({0x100u + 4u * uint32_t(i), frame.registers.at(kShadowOrder[i])});
-  }
+  writes.push_back({NPA_TFM_CTRL, 0});
+  writes.push_back({NPA_TFM_IRQ_ENABLE, kIrqAll});
+  for (const Shadowed& setting : kShadowed) writes.push_back({setting.addr, frame.registers.at(setting.name)});
   for (int i = 0; i < build.nch; i++) {
-    writes.push_back({kRxWeight + 4u * i, frame.rx_weight[i]});
-    writes.push_back({kTxWeight + 4u * i, frame.tx_weight[i]});
-    writes.push_back({kGainTrim + 4u * i, 0x4000});
+    writes.push_back({NPA_TFM_RX_WEIGHT(i), frame.rx_weight[i]});
+    writes.push_back({NPA_TFM_TX_WEIGHT(i), frame.tx_weight[i]});
+    writes.push_back({NPA_TFM_GAIN_TRIM(i), 0x4000});
   }
-  writes.push_back({kCmd, kCmdCommit});
+  writes.push_back({NPA_TFM_CMD, NPA_TFM_CMD_COMMIT});
 
   std::vector<Beat> design_beats;
   std::vector<Beat> model_beats;
@@ -485,7 +482,7 @@ int run(const Options& options) {
     for (uint64_t wall = 0; wall < end; wall++) {
       if (wall >= first && (wall - first) % shot_walls == 0 && (wall - first) / shot_walls < shots) {
         const uint64_t shot = (wall - first) / shot_walls;
-        if (shot % frame.tx_count == 0) model.write(kCmd, kCmdArm);
+        if (shot % frame.tx_count == 0) model.write(NPA_TFM_CMD, NPA_TFM_CMD_ARM);
         Fire fire;
         fire.element = frame.tx_first + int(shot % frame.tx_count) * frame.tx_stride;
         fire.wall = wall - 1;
@@ -503,11 +500,19 @@ int run(const Options& options) {
     bench.set_fire_width(int(frame.registers.at("FIRE_WIDTH")));
     bench.reset();
     bench.start_strobes();
-    checks.check(bench.read(kId) == kIdValue, "ID does not read 0x4E505401");
-    const uint32_t param0 = bench.read(kParam0);
-    checks.check((param0 & 0xFF) == uint32_t(build.nch & 0xFF) && ((param0 >> 8) & 0xF) == uint32_t(build.cps) &&
-                     ((param0 >> 12) & 0x1F) == uint32_t(build.adc_w),
+    checks.check(bench.read(NPA_TFM_ID) == NPA_TFM_ID_VALUE, "ID does not read 0x4E505401");
+    const uint32_t param0 = bench.read(NPA_TFM_PARAM0);
+    const uint32_t param1 = bench.read(NPA_TFM_PARAM1);
+    const uint32_t param2 = bench.read(NPA_TFM_PARAM2);
+    checks.check(NPA_TFM_PARAM0_NCH(param0) == uint32_t(build.nch & 0xFF) &&
+                     NPA_TFM_PARAM0_CPS(param0) == uint32_t(build.cps) &&
+                     NPA_TFM_PARAM0_ADC_W(param0) == uint32_t(build.adc_w),
                  "PARAM0 reads " + hex(param0, 8) + ", not the build's parameters");
+    checks.check((1u << NPA_TFM_PARAM1_LOG2_DEPTH(param1)) == uint32_t(build.depth) &&
+                     (1u << NPA_TFM_PARAM1_LOG2_NPIX(param1)) == uint32_t(build.npix_max),
+                 "PARAM1 reads " + hex(param1, 8) + ", not the build's parameters");
+    checks.check(NPA_TFM_PARAM2_H(param2) == uint32_t(kHilbertDelay) && NPA_TFM_PARAM2_T_SETUP(param2) == uint32_t(kTSetup),
+                 "PARAM2 reads " + hex(param2, 8) + ", not H and T_SETUP");
     for (const auto& [addr, data] : writes) {
       const int resp = bench.write(addr, data);
       model.write(addr, data);
@@ -515,16 +520,16 @@ int run(const Options& options) {
                                   std::to_string(resp));
     }
     for (int i = 0; i < 4; i++) bench.tick();
-    checks.check((bench.read(kErr) & kErrCommitRefused) == 0, "the commit was refused");
-    bench.write(kIrqStatus, 0x3F);
-    model.write(kIrqStatus, 0x3F);
+    checks.check((bench.read(NPA_TFM_ERR) & NPA_TFM_ERR_COMMIT_REFUSED) == 0, "the commit was refused");
+    bench.write(NPA_TFM_IRQ_STATUS, kIrqAll);
+    model.write(NPA_TFM_IRQ_STATUS, kIrqAll);
     for (int i = 0; i < 4; i++) bench.tick();
     checks.check(!bench.irq(), "irq_o stays high after IRQ_STATUS was cleared");
 
     const uint64_t budget = uint64_t(frame.tx_count) * shot_period * 4 + 200000;
     for (int f = 0; f < frame.frames; f++) {
-      bench.write(kCmd, kCmdArm);
-      model.write(kCmd, kCmdArm);
+      bench.write(NPA_TFM_CMD, NPA_TFM_CMD_ARM);
+      model.write(NPA_TFM_CMD, NPA_TFM_CMD_ARM);
       const uint64_t limit = bench.cycle() + budget;
       while (bench.cycle() < limit && bench.frames_ended() <= uint64_t(f)) {
         bench.tick();
@@ -535,8 +540,8 @@ int run(const Options& options) {
         break;
       }
       checks.check(bench.irq(), "irq_o is low after the frame ended with FRAME_END enabled");
-      bench.write(kIrqStatus, 0x3F);
-      model.write(kIrqStatus, 0x3F);
+      bench.write(NPA_TFM_IRQ_STATUS, kIrqAll);
+      model.write(NPA_TFM_IRQ_STATUS, kIrqAll);
     }
     // Nothing more may leave once the frames are done.
     const size_t settled = bench.beats().size();
