@@ -238,7 +238,7 @@ Results
 -------
 
 The table gives the figures of ``make tfm-scene-model BLOCK=tfm`` (the model
-alone). The engine's frames matched the fixed-point reference pixel for pixel in
+alone). The model's frames matched the fixed-point reference pixel for pixel in
 every scene, and every stream and frame check passed.
 
 ============================== ============== ================ ============
