@@ -289,8 +289,9 @@ fixes. Tests are named as in ``tfm_test_plan.rst``.
        trigger is lost. At NCH 128 with M = 4 the prefill of 509 entries is
        longer than any row.
      - Rows follow without a gap only when NX >= M(NCH - 1) + 1. The
-       specification gives the row period of the schedule as built, and the
-       shot period and throughput formulas use NZ times that period.
+       specification gives the row period of the schedule as built, with the
+       prefill term, and the shot period and throughput formulas count every
+       row at that period.
      - t_tfm_period_narrow, t_tfm_period_wide (shortest shot period, no
        overrun)
    * - TF3
