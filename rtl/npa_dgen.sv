@@ -57,6 +57,12 @@ module npa_dgen
   localparam int unsigned BaseW = 19;  // S + n - 2, signed
   localparam logic [BeamIdxW-1:0] LastBeam = BeamIdxW'(NBEAM - 1);
 
+  // A beam index past NBEAM - 1 reads the last beam, so no read can pass the end of a
+  // per-beam array at NBEAM 1 or at an NBEAM that is not a power of two.
+  function automatic logic [BeamIdxW-1:0] beam_index(input logic [BeamIdxW-1:0] beam);
+    return (32'(beam) >= NBEAM) ? LastBeam : beam;
+  endfunction
+
   // SETUP STAGING
   logic      [    LawW-1:0]       law_stage_q     [NBEAM];
   logic      [   KnotN-1:0][15:0] knot_pos_stage_q[NBEAM];
@@ -135,10 +141,10 @@ module npa_dgen
   assign slot_data = slot_valid_i && slot_tag_i.kind == SlotData;
   assign slot_abort = slot_valid_i && slot_tag_i.kind == SlotAbort;
   assign slot_beam = slot_tag_i.beam[BeamIdxW-1:0];
-  assign knot_cnt = slot_tag_i.first ? '0 : knot_cnt_q[slot_beam];
+  assign knot_cnt = slot_tag_i.first ? '0 : knot_cnt_q[beam_index(slot_beam)];
   assign knot_idx = knot_cnt[KnotIdxW-1:0];
-  assign pos_now = knot_pos_q[slot_beam][knot_idx];
-  assign pos_after = knot_pos_q[slot_beam][knot_idx+1'b1];
+  assign pos_now = knot_pos_q[beam_index(slot_beam)][knot_idx];
+  assign pos_after = knot_pos_q[beam_index(slot_beam)][knot_idx+1'b1];
   assign n_next = 17'(slot_tag_i.n) + 17'd1;
 
   // Knot j loads at n == P_j. The next one is fetched in the slot of P_j - 1, which is the
@@ -181,12 +187,12 @@ module npa_dgen
   slot_tag_t slot_tag;
 
   assign depth_signed = (DepthW + 1)'(slot_tag_i.n)
-      - (DepthW + 1)'(aperture_q[slot_beam].growth_start);
+      - (DepthW + 1)'(aperture_q[beam_index(slot_beam)].growth_start);
   assign depth = depth_signed[DepthW] ? '0 : depth_signed[DepthW-1:0];
 
   always_comb begin
     slot_tag = slot_tag_i;
-    slot_tag.norm = slot_data && aperture_q[slot_beam].normalize;
+    slot_tag.norm = slot_data && aperture_q[beam_index(slot_beam)].normalize;
   end
 
   // KNOT READ PORT
@@ -206,11 +212,11 @@ module npa_dgen
     end else begin
       knot_rd_valid_q <= setup_busy_q || knot_fetch;
       if (setup_busy_q) begin
-        knot_rd_law_q  <= law_stage_q[setup_beam_q];
+        knot_rd_law_q  <= law_stage_q[beam_index(setup_beam_q)];
         knot_rd_idx_q  <= '0;
         knot_rd_beam_q <= setup_beam_q;
       end else if (knot_fetch) begin
-        knot_rd_law_q  <= law_q[slot_beam];
+        knot_rd_law_q  <= law_q[beam_index(slot_beam)];
         knot_rd_idx_q  <= fetch_idx;
         knot_rd_beam_q <= slot_beam;
       end
@@ -260,7 +266,7 @@ module npa_dgen
       st1_load_q   <= knot_load;
       st1_tag_q    <= slot_tag;
       st1_depth_q  <= depth;
-      st1_growth_q <= aperture_q[slot_beam].growth;
+      st1_growth_q <= aperture_q[beam_index(slot_beam)].growth;
     end
   end
 
@@ -273,7 +279,7 @@ module npa_dgen
   logic        [   DlyAw-1:0] st1_wall;
 
   assign st1_beam = st1_tag_q.beam[BeamIdxW-1:0];
-  assign st1_taper_log2 = aperture_q[st1_beam].taper_log2;
+  assign st1_taper_log2 = aperture_q[beam_index(st1_beam)].taper_log2;
 
   // The growth product is split into two partial products here and summed in stage 2. The low
   // ten bits of the low part cannot carry into bit 16, so they are dropped.
@@ -311,8 +317,8 @@ module npa_dgen
       st2_tag_q       <= st1_tag_q;
       st2_part_low_q  <= st1_part_low;
       st2_part_high_q <= st1_part_high;
-      st2_center_q    <= aperture_q[st1_beam].center;
-      st2_enable_q    <= aperture_q[st1_beam].enable;
+      st2_center_q    <= aperture_q[beam_index(st1_beam)].center;
+      st2_enable_q    <= aperture_q[beam_index(st1_beam)].enable;
       st2_shift_q     <= st1_shift;
       st2_base_q      <= st1_base;
       st2_wall_q      <= st1_wall;
@@ -328,11 +334,11 @@ module npa_dgen
   assign st2_beam = st2_tag_q.beam[BeamIdxW-1:0];
   assign st2_grow = GrowQuotW'((PartW'(st2_part_low_q) + st2_part_high_q) >> (16 - GrowSplit));
   assign st2_grow_wide = {1'b0, st2_grow};
-  assign st2_room = (GrowQuotW + 1)'(half_room_q[st2_beam]);
+  assign st2_room = (GrowQuotW + 1)'(half_room_q[beam_index(st2_beam)]);
 
   // min(h_max, h0 + q) is a compare against h_max - h0 beside the add, to keep one adder level.
-  assign st2_half = (st2_grow_wide >= st2_room) ? aperture_q[st2_beam].half_max
-      : aperture_q[st2_beam].half_start + st2_grow[11:0];
+  assign st2_half = (st2_grow_wide >= st2_room) ? aperture_q[beam_index(st2_beam)].half_max
+      : aperture_q[beam_index(st2_beam)].half_start + st2_grow[11:0];
 
   // STAGE 3: ROUND, CLAMP AND TAPER
   logic                    st3_valid_q;
@@ -452,7 +458,7 @@ module npa_dgen
   assign st4_abort    = st4_valid_q && st4_tag_q.kind == SlotAbort;
   assign st4_beam     = st4_tag_q.beam[BeamIdxW-1:0];
   assign any_clamp    = |lane_clamp;
-  assign record_clamp = (!st4_tag_q.first && clamp_q[st4_beam]) || any_clamp;
+  assign record_clamp = (!st4_tag_q.first && clamp_q[beam_index(st4_beam)]) || any_clamp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

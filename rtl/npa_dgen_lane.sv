@@ -70,6 +70,13 @@ module npa_dgen_lane
   localparam logic signed [13:0] PositionWide = 14'(16 * LANE);
   localparam logic [10:0] TaperFull = 11'd1024;
 
+  localparam logic [BeamIdxW-1:0] LastBeam = BeamIdxW'(NBEAM - 1);
+
+  // An index past NBEAM - 1 reads the last beam.
+  function automatic logic [BeamIdxW-1:0] beam_index(input logic [BeamIdxW-1:0] beam);
+    return (32'(beam) >= NBEAM) ? LastBeam : beam;
+  endfunction
+
   // APODIZATION
   logic [ApodW-1:0] apod_stage_q [NBEAM];
   logic [ApodW-1:0] apod_active_q[NBEAM];
@@ -294,7 +301,7 @@ module npa_dgen_lane
 
   assign delay_int = delay16_q[Delay16W-1:4];
   assign tap_first = addr_base_i - $signed(19'(delay_int));
-  assign apod = apod_active_q[addr_beam_i];
+  assign apod = apod_active_q[beam_index(addr_beam_i)];
   assign weight_full = {1'b0, apod, 10'd512} - 21'(apod) * 21'(taper_cut_q);
 
   always_ff @(posedge clk_i) begin

@@ -76,8 +76,21 @@ module npa_fifo #(
       end
     end
 
+    // READ PORT
+    // The read goes through a table of 2^PtrW entries whose entries past the last one
+    // read zero, so the index never passes the end at a depth that is not a power of two.
+    logic [WIDTH-1:0] read_table[1<<PtrW];
+
+    for (genvar entry = 0; entry < (1 << PtrW); entry++) begin : g_read_table
+      if (entry < DEPTH) begin : g_entry
+        assign read_table[entry] = mem_q[entry];
+      end else begin : g_pad
+        assign read_table[entry] = '0;
+      end
+    end
+
     assign out_valid_o = count_q != '0;
-    assign out_data_o  = mem_q[rptr_q];
+    assign out_data_o  = read_table[rptr_q];
 
   end else begin : g_ram
 

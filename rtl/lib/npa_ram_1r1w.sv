@@ -119,7 +119,7 @@ module npa_ram_1r1w #(
     logic [      RowW-1:0] rrow;
     logic [      RowW-1:0] rrow_q;
     logic [     FullW-1:0] wdata_full;
-    logic [     FullW-1:0] row_rdata   [Rows];
+    logic [     FullW-1:0] row_rdata   [1<<RowW];  // rows past the last read zero
 
     assign waddr_full  = FullAddrW'(waddr_i);
     assign raddr_full  = FullAddrW'(raddr_i);
@@ -182,6 +182,10 @@ module npa_ram_1r1w #(
 
         assign row_rdata[row][col*MacroBits+:MacroBits] = tile_rdata;
       end
+    end
+
+    for (genvar pad = Rows; pad < (1 << RowW); pad++) begin : g_pad_row
+      assign row_rdata[pad] = '0;
     end
 
     assign rdata_o = row_rdata[rrow_q][WIDTH-1:0];

@@ -123,7 +123,7 @@ module npa_ram_1rw #(
     logic [      RowW-1:0] row;
     logic [      RowW-1:0] row_q;
     logic [     FullW-1:0] wdata_full;
-    logic [     FullW-1:0] row_rdata  [Rows];
+    logic [     FullW-1:0] row_rdata  [1<<RowW];  // rows past the last read zero
 
     assign addr_full  = FullAddrW'(addr_i);
     assign macro_addr = addr_full[MacroAddrW-1:0];
@@ -291,6 +291,10 @@ module npa_ram_1rw #(
 
         assign row_rdata[r][col*MacroBits+:MacroBits] = tile_rdata;
       end
+    end
+
+    for (genvar pad = Rows; pad < (1 << RowW); pad++) begin : g_pad_row
+      assign row_rdata[pad] = '0;
     end
 
     assign rdata_o = row_rdata[row_q][WIDTH-1:0];
