@@ -27,7 +27,9 @@ module npa_post_fir
   localparam int unsigned SumW = TermW + Levels;
   localparam int unsigned FracBits = 15;
   localparam int unsigned ScaledW = SumW - FracBits;
-  localparam int unsigned TreeStart = 3;
+  localparam int unsigned CoefLowW = CoefW / 2;
+  localparam int unsigned CoefHighW = CoefW - CoefLowW;
+  localparam int unsigned TreeStart = 4;
   localparam int unsigned RoundStage = TreeStart + Levels;
   localparam int unsigned Latency = RoundStage + 2;
 
@@ -85,14 +87,44 @@ module npa_post_fir
     end
   end
 
-  // MULTIPLIERS
-  logic signed [TermW-1:0] term_q[FirTaps];
+  // COEFFICIENT COPIES
+  // Each multiplier pair reads its own registered copy of the coefficient, so the wire from
+  // the shadow registers ends at a register. The coefficients change only at a commit, which
+  // waits for the unit to be idle, so no sample meets a stale copy.
+  logic [CoefW-1:0] coef_a_q[FirHalf];
+  logic [CoefW-1:0] coef_b_q[FirHalf];
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < FirHalf; j++) begin
+      coef_a_q[j] <= coef_a_i[j];
+      coef_b_q[j] <= coef_b_i[j];
+    end
+  end
+
+  // PARTIAL PRODUCTS
+  // Each product is split at the middle of the coefficient, an unsigned low part and a
+  // signed high part, and summed in the next stage.
+  logic signed [PairW+CoefLowW:0]    low_q [FirTaps];
+  logic signed [PairW+CoefHighW-1:0] high_q[FirTaps];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       for (int j = 0; j < FirHalf; j++) begin
-        term_q[j] <= TermW'(pair_sum_q[j]) * TermW'($signed(coef_a_i[j]));
-        term_q[FirHalf+j] <= TermW'(pair_diff_q[j]) * TermW'($signed(coef_b_i[j]));
+        low_q[j] <= pair_sum_q[j] * $signed({1'b0, coef_a_q[j][CoefLowW-1:0]});
+        high_q[j] <= pair_sum_q[j] * $signed(coef_a_q[j][CoefW-1:CoefLowW]);
+        low_q[FirHalf+j] <= pair_diff_q[j] * $signed({1'b0, coef_b_q[j][CoefLowW-1:0]});
+        high_q[FirHalf+j] <= pair_diff_q[j] * $signed(coef_b_q[j][CoefW-1:CoefLowW]);
+      end
+    end
+  end
+
+  // PRODUCTS
+  logic signed [TermW-1:0] term_q[FirTaps];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      for (int k = 0; k < FirTaps; k++) begin
+        term_q[k] <= (TermW'(high_q[k]) <<< CoefLowW) + TermW'(low_q[k]);
       end
     end
   end

@@ -31,7 +31,9 @@ module npa_post_hilbert
   localparam int unsigned SumW = TermW + Levels;
   localparam int unsigned FracBits = 15;
   localparam int unsigned ScaledW = SumW - FracBits;
-  localparam int unsigned TreeStart = 3;
+  localparam int unsigned CoefLowW = CoefW / 2;
+  localparam int unsigned CoefHighW = CoefW - CoefLowW;
+  localparam int unsigned TreeStart = 4;
   localparam int unsigned RoundStage = TreeStart + Levels;
   localparam int unsigned Latency = RoundStage + 2;
 
@@ -102,13 +104,39 @@ module npa_post_hilbert
     end
   end
 
-  // MULTIPLIERS
-  logic signed [TermW-1:0] term_q[HilCoefs];
+  // COEFFICIENT COPIES
+  // Each multiplier pair reads its own registered copy of the coefficient. The coefficients
+  // change only at a commit, which waits for the unit to be idle, so no sample meets a stale
+  // copy.
+  logic [CoefW-1:0] coef_q[HilCoefs];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < HilCoefs; k++) begin
+      coef_q[k] <= coef_i[k];
+    end
+  end
+
+  // PARTIAL PRODUCTS
+  // Split at the middle of the coefficient, as in the FIR.
+  logic signed [PairW+CoefLowW:0]    low_q [HilCoefs];
+  logic signed [PairW+CoefHighW-1:0] high_q[HilCoefs];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       for (int k = 0; k < HilCoefs; k++) begin
-        term_q[k] <= TermW'(pair_diff_q[k]) * TermW'($signed(coef_i[k]));
+        low_q[k]  <= pair_diff_q[k] * $signed({1'b0, coef_q[k][CoefLowW-1:0]});
+        high_q[k] <= pair_diff_q[k] * $signed(coef_q[k][CoefW-1:CoefLowW]);
+      end
+    end
+  end
+
+  // PRODUCTS
+  logic signed [TermW-1:0] term_q[HilCoefs];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2]) begin
+      for (int k = 0; k < HilCoefs; k++) begin
+        term_q[k] <= (TermW'(high_q[k]) <<< CoefLowW) + TermW'(low_q[k]);
       end
     end
   end
