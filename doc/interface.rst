@@ -602,13 +602,15 @@ Registers
 ---------
 
 The register slave serves one transaction at a time. AW and W may arrive in
-either order, and a write is served once both have been taken. A write whose
-address has been taken holds the slave until its data is taken, so a read
-presented meanwhile is served after it. When a write and a read are both waiting in one cycle, the write
-is served first, so a read of the same register returns the new value. For this
-``ARREADY`` is low in every cycle in which ``AWVALID`` or ``WVALID`` is high or
-half of a write has been taken, so it depends on those two inputs within the
-cycle. Every
+either order, and a write is served once both have been taken. No ready output
+depends on a valid input in the same cycle. ``AWREADY`` and ``WREADY`` are high
+in an idle slave until their half of a write has been taken, and ``ARREADY`` is
+high in an idle slave that holds no half of a write and no read. A read and a
+write can therefore be taken in the same cycle. In that case, and for a read
+taken while half of a write is held, the write is served first and the read
+waits until the cycle after the write's B handshake, so a read of the same
+register returns the new value. In that cycle ``AWREADY`` and ``WREADY`` are
+low and the waiting read starts. Every
 transfer gets OKAY unless the error table says SLVERR, and a refused write has
 no side effect. Partial ``wstrb`` is allowed on registers (bytes not enabled
 keep their value) but refused on law memory and sequence tables.
@@ -616,7 +618,8 @@ keep their value) but refused on law memory and sequence tables.
 Every write takes effect in a fixed cycle. Let h be the cycle in which the later
 of its AW and W handshakes completes. A register write changes the register at
 the end of cycle h + 1, so the new value acts from cycle h + 2, and ``BVALID``
-rises in cycle h + 3. A read whose AR handshake completes in cycle a returns the
+rises in cycle h + 3. A read starts in cycle a, the cycle of its AR handshake, or for a read that
+waits behind a write the cycle after that write's B handshake. It returns the
 state of cycle a + 1, which includes every event of cycle a and none of cycle
 a + 1. A swap or a commit applies in the first cycle c, no
 earlier than h + 2, in which its condition in `Shots and sweeps`_ holds. The

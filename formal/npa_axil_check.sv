@@ -81,6 +81,12 @@ module npa_axil_check
   end
 
   // RESPONSE LATENCY
+  // A read taken with a write waits for that write's response, so its count pauses while a
+  // write is open.
+  logic write_open;
+
+  assign write_open = writes_q != '0 || aw_only_q || w_only_q;
+
   logic [LatW-1:0] b_wait_q;
   logic [LatW-1:0] r_wait_q;
 
@@ -90,7 +96,8 @@ module npa_axil_check
       r_wait_q <= '0;
     end else begin
       b_wait_q <= (writes_q != '0 && !s_axil_bvalid_o && b_wait_q != '1) ? b_wait_q + 1'b1 : '0;
-      r_wait_q <= (reads_q != '0 && !s_axil_rvalid_o && r_wait_q != '1) ? r_wait_q + 1'b1 : '0;
+      r_wait_q <= (reads_q != '0 && !write_open && !s_axil_rvalid_o && r_wait_q != '1)
+          ? r_wait_q + 1'b1 : '0;
     end
   end
 
@@ -143,7 +150,7 @@ module npa_axil_check
   logic write_ready;
 
   assign no_ready = !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o;
-  assign single = 32'(writes_q) + 32'(reads_q) <= 1 && !(aw_take && aw_only_q || w_take && w_only_q);
+  assign single = writes_q <= 2'd1 && reads_q <= 2'd1 && !(aw_take && aw_only_q || w_take && w_only_q);
   assign b_same = s_axil_bvalid_o && s_axil_bresp_o == bresp_q;
   assign r_same = s_axil_rvalid_o && s_axil_rresp_o == rresp_q && s_axil_rdata_o === rdata_q;
   assign read_alone = s_axil_arvalid_i && !s_axil_awvalid_i && !s_axil_wvalid_i;

@@ -312,7 +312,8 @@ int Model::axi_read(uint32_t addr, uint32_t* data) {
   return read_access(addr, data, kKeyEnd);
 }
 
-// A read whose AR handshake is in cycle h returns the values of cycle h + 1.
+// A read that starts in cycle h returns the values of cycle h + 1. A read starts with its AR
+// handshake, or in the cycle after the B handshake of a write that was served ahead of it.
 int Model::axi_read_at(int64_t cycle, uint32_t addr, uint32_t* data) {
   settle_abort(cycle);
   use_cycle(cycle);

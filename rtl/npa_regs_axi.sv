@@ -52,6 +52,8 @@ module npa_regs_axi
   logic                     aw_have_d;
   logic                     w_have_q;
   logic                     w_have_d;
+  logic                     ar_have_q;
+  logic                     ar_have_d;
   logic       [  AxiAw-1:0] awaddr_q;
   logic       [  AxiAw-1:0] araddr_q;
   logic       [  AxiDw-1:0] wdata_q;
@@ -72,15 +74,19 @@ module npa_regs_axi
   logic                     aw_hs;
   logic                     w_hs;
   logic                     ar_hs;
-  logic                     write_waiting;
+  logic                     write_held;
+  logic                     read_next;
 
   // READY
   // The readies are gated by the reset so that they are low during reset and high in the
-  // first cycle after it, which a reset flop could not do.
-  assign write_waiting = aw_have_q || w_have_q || s_axil_awvalid_i || s_axil_wvalid_i;
-  assign s_axil_awready_o = rst_ni && state_q == AxiIdle && !aw_have_q;
-  assign s_axil_wready_o = rst_ni && state_q == AxiIdle && !w_have_q;
-  assign s_axil_arready_o = rst_ni && state_q == AxiIdle && !write_waiting;
+  // first cycle after it, which a reset flop could not do. No ready looks at a valid of the
+  // same cycle, so a read and a write can both be taken in one cycle. The write is then
+  // served first, and the read waits in ar_have_q.
+  assign write_held = aw_have_q || w_have_q;
+  assign read_next = ar_have_q && !write_held;
+  assign s_axil_awready_o = rst_ni && state_q == AxiIdle && !aw_have_q && !read_next;
+  assign s_axil_wready_o = rst_ni && state_q == AxiIdle && !w_have_q && !read_next;
+  assign s_axil_arready_o = rst_ni && state_q == AxiIdle && !ar_have_q && !write_held;
 
   assign aw_hs = s_axil_awvalid_i && s_axil_awready_o;
   assign w_hs = s_axil_wvalid_i && s_axil_wready_o;
@@ -91,6 +97,7 @@ module npa_regs_axi
     state_d     = state_q;
     aw_have_d   = aw_have_q || aw_hs;
     w_have_d    = w_have_q || w_hs;
+    ar_have_d   = ar_have_q || ar_hs;
     write_d     = write_q;
     req_valid_d = 1'b0;
     bvalid_d    = bvalid_q;
@@ -104,10 +111,11 @@ module npa_regs_axi
           state_d     = AxiExec;
           write_d     = 1'b1;
           req_valid_d = 1'b1;
-        end else if (ar_hs) begin
+        end else if (ar_have_d && !aw_have_d && !w_have_d) begin
           state_d     = AxiExec;
           write_d     = 1'b0;
           req_valid_d = 1'b1;
+          ar_have_d   = 1'b0;
         end
       end
 
@@ -143,6 +151,7 @@ module npa_regs_axi
       state_q     <= AxiIdle;
       aw_have_q   <= 1'b0;
       w_have_q    <= 1'b0;
+      ar_have_q   <= 1'b0;
       write_q     <= 1'b0;
       req_valid_q <= 1'b0;
       bvalid_q    <= 1'b0;
@@ -153,6 +162,7 @@ module npa_regs_axi
       state_q     <= state_d;
       aw_have_q   <= aw_have_d;
       w_have_q    <= w_have_d;
+      ar_have_q   <= ar_have_d;
       write_q     <= write_d;
       req_valid_q <= req_valid_d;
       bvalid_q    <= bvalid_d;
@@ -203,11 +213,14 @@ module npa_regs_axi
   `NPA_ASSERT(one_response_a, !(s_axil_bvalid_o && s_axil_rvalid_o))
   `NPA_ASSERT(resp_in_exec_a, resp_valid_i |-> state_q == AxiExec)
   `NPA_ASSERT(req_from_idle_a, req_valid_o |-> state_q == AxiExec && $past(state_q) == AxiIdle)
-  `NPA_ASSERT(no_read_past_write_a, ar_hs |-> !aw_hs && !w_hs && !aw_have_q && !w_have_q)
+  `NPA_ASSERT(read_waits_write_a, ar_have_q && state_q != AxiIdle |-> write_q)
+  `NPA_ASSERT(one_read_a, ar_hs |-> !ar_have_q)
   `NPA_ASSERT_KNOWN(bvalid_known_a, s_axil_bvalid_o)
   `NPA_ASSERT_KNOWN(rvalid_known_a, s_axil_rvalid_o)
   `NPA_ASSERT_KNOWN(ready_known_a, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o})
   `NPA_COVER(write_then_read_c, aw_have_q && !w_have_q && s_axil_arvalid_i)
   `NPA_COVER(w_before_aw_c, w_have_q && !aw_have_q)
+  `NPA_COVER(read_with_write_c, ar_hs && aw_hs && w_hs)
+  `NPA_COVER(read_behind_held_b_c, ar_have_q && bvalid_q && !s_axil_bready_i)
 
 endmodule

@@ -110,6 +110,8 @@ package npa_tb_env_pkg;
     longint last_aw_cycle;
     longint last_w_cycle;
     longint last_ar_cycle;
+    longint last_b_cycle;
+    longint last_read_start;  // AR handshake, or the cycle after the B handshake of a write served first
     longint last_write_h;  // cycle of the later AW or W handshake of the last write
     event write_served;
     bit commit_when_idle;  // a COMMIT write applies in cycle h + 2
@@ -178,6 +180,8 @@ package npa_tb_env_pkg;
       last_aw_cycle = 0;
       last_w_cycle = 0;
       last_ar_cycle = 0;
+      last_b_cycle = -1;
+      last_read_start = 0;
       last_write_h = 0;
       commit_when_idle = 1'b0;
       commit_watch = 1'b0;
@@ -635,6 +639,7 @@ package npa_tb_env_pkg;
         end
         if (vif.bvalid && vif.bready) begin
           resp = int'(vif.bresp);
+          last_b_cycle = edge_cycle();
           vif.bready <= 1'b0;
           if (to_model && resp != model_resp) begin
             npa_log::error($sformatf(
@@ -719,6 +724,7 @@ package npa_tb_env_pkg;
         if (vif.rvalid && vif.rready) begin
           resp = int'(vif.rresp);
           data = vif.rdata;
+          last_read_start = (last_b_cycle >= last_ar_cycle) ? last_b_cycle + 1 : last_ar_cycle;
           vif.rready <= 1'b0;
           return;
         end
@@ -773,7 +779,7 @@ package npa_tb_env_pkg;
       int model_data;
       axi_read_raw(addr, data, resp);
       if (resp < 0) return;
-      model_resp = npa_model_axi_read_at(model, last_ar_cycle, int'(addr), model_data);
+      model_resp = npa_model_axi_read_at(model, last_read_start, int'(addr), model_data);
       if (resp != model_resp) begin
         npa_log::error($sformatf("read %06h: RRESP %0d, the model gives %0d", addr, resp, model_resp
                        ));
@@ -808,7 +814,7 @@ package npa_tb_env_pkg;
       int resp;
       axi_read_raw(addr, data, resp);
       if (resp < 0) return;
-      void'(npa_model_axi_read_at(model, last_ar_cycle, int'(addr), model_data));
+      void'(npa_model_axi_read_at(model, last_read_start, int'(addr), model_data));
       if (resp != 0) npa_log::error($sformatf("read %06h: RRESP %0d", addr, resp));
       if ((data & mask) != (model_data & mask)) begin
         npa_log::error(

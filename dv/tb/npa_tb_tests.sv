@@ -410,7 +410,7 @@ package npa_tb_tests_pkg;
           axi_write_raw(addr, value, 4'hF, resp_write, 1'b1);
           axi_read_raw(addr, read_data, resp_read);
         join
-        model_resp = npa_model_axi_read_at(model, last_ar_cycle, int'(addr), model_data);
+        model_resp = npa_model_axi_read_at(model, last_read_start, int'(addr), model_data);
         if (resp_read != model_resp)
           npa_log::error($sformatf("read %06h: RRESP %0d, model %0d", addr, resp_read, model_resp));
         if (read_data != model_data) begin

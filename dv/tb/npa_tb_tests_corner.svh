@@ -497,6 +497,133 @@ task t_tcg_saturate();
   end
 endtask
 
+// A read and a write presented in one cycle, back to back. Every pair is taken
+// in the cycle it is presented, the write is answered first, and the read
+// returns the value the model gives after the write. With b_hold, BREADY stays
+// low for that many cycles after BVALID rises, and the read waits for the B
+// handshake.
+task axi_read_with_write(int pairs, int b_hold);
+  int unsigned values[$];
+  for (int pair = 0; pair < pairs; pair++) begin
+    values.push_back($urandom() & 32'h000F_FFFF);
+  end
+  vif.bready = 1'b0;
+  vif.rready = 1'b1;
+  foreach (values[pair]) begin
+    bit aw_done;
+    bit w_done;
+    bit ar_done;
+    bit b_done;
+    bit r_done;
+    longint presented;
+    longint b_cycle;
+    longint r_cycle;
+    longint bvalid_cycle;
+    int b_resp;
+    int r_resp;
+    int unsigned data;
+    int model_data;
+    int model_resp;
+    int n;
+    vif.awaddr  = RegPrfPeriod;
+    vif.awvalid = 1'b1;
+    vif.wdata   = values[pair];
+    vif.wstrb   = 4'hF;
+    vif.wvalid  = 1'b1;
+    vif.araddr  = RegPrfPeriod;
+    vif.arvalid = 1'b1;
+    vif.bready  = b_hold == 0;
+    presented = edge_cycle() + 1;
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    ar_done = 1'b0;
+    b_done = 1'b0;
+    r_done = 1'b0;
+    b_cycle = 0;
+    r_cycle = 0;
+    bvalid_cycle = -1;
+    b_resp = -1;
+    r_resp = -1;
+    data = 0;
+    n = 0;
+    while (!(b_done && r_done) && n < 200) begin
+      @(posedge vif.clk);
+      if (vif.awvalid && vif.awready) begin
+        aw_done = 1'b1;
+        vif.awvalid <= 1'b0;
+        if (edge_cycle() != presented) begin
+          npa_log::error($sformatf("pair %0d: AW taken in cycle %0d, presented in cycle %0d",
+                                   pair, edge_cycle(), presented));
+        end
+      end
+      if (vif.wvalid && vif.wready) begin
+        w_done = 1'b1;
+        vif.wvalid <= 1'b0;
+        if (edge_cycle() != presented) begin
+          npa_log::error($sformatf("pair %0d: W taken in cycle %0d, presented in cycle %0d",
+                                   pair, edge_cycle(), presented));
+        end
+      end
+      if (vif.arvalid && vif.arready) begin
+        ar_done = 1'b1;
+        vif.arvalid <= 1'b0;
+        if (edge_cycle() != presented) begin
+          npa_log::error($sformatf("pair %0d: AR taken in cycle %0d, presented in cycle %0d",
+                                   pair, edge_cycle(), presented));
+        end
+      end
+      if (vif.bvalid && bvalid_cycle < 0) bvalid_cycle = edge_cycle();
+      if (vif.bvalid && vif.bready && !b_done) begin
+        b_done  = 1'b1;
+        b_cycle = edge_cycle();
+        b_resp  = int'(vif.bresp);
+        vif.bready <= 1'b0;
+      end else if (vif.bvalid && !b_done && edge_cycle() - bvalid_cycle + 1 >= b_hold) begin
+        vif.bready <= 1'b1;
+      end
+      if (vif.rvalid && !b_done) begin
+        npa_log::error($sformatf("pair %0d: RVALID in cycle %0d before the B handshake of the write",
+                                 pair, edge_cycle()));
+      end
+      if (vif.rvalid && vif.rready && !r_done) begin
+        r_done  = 1'b1;
+        r_cycle = edge_cycle();
+        r_resp  = int'(vif.rresp);
+        data    = vif.rdata;
+      end
+      n++;
+    end
+    @(negedge vif.clk);
+    vif.awvalid = 1'b0;
+    vif.wvalid  = 1'b0;
+    vif.arvalid = 1'b0;
+    vif.bready  = 1'b0;
+    model_resp = npa_model_axi_write(model, int'(RegPrfPeriod), int'(values[pair]), 4'hF);
+    if (b_done && b_resp != model_resp) begin
+      npa_log::error($sformatf("pair %0d: BRESP %0d, the model gives %0d", pair, b_resp, model_resp));
+    end
+    model_resp = npa_model_axi_read(model, int'(RegPrfPeriod), model_data);
+    if (!(b_done && r_done)) begin
+      npa_log::error($sformatf("pair %0d (BREADY held %0d cycles): no response within 200 cycles",
+                               pair, b_hold));
+    end else begin
+      if (r_resp != model_resp) begin
+        npa_log::error($sformatf("pair %0d: RRESP %0d, the model gives %0d", pair, r_resp, model_resp));
+      end
+      if (data != int'(model_data)) begin
+        npa_log::error($sformatf(
+                       "pair %0d (BREADY held %0d cycles): read with the write %08h in one cycle returned %08h, the model gives %08h",
+                       pair, b_hold, values[pair], data, model_data));
+      end
+      if (r_cycle <= b_cycle) begin
+        npa_log::error($sformatf("pair %0d: R handshake in cycle %0d, not after the B handshake in cycle %0d",
+                                 pair, r_cycle, b_cycle));
+      end
+    end
+  end
+  vif.rready = 1'b0;
+endtask
+
 // Requests that meet in one cycle, AXI ordering, a law write across a swap
 // boundary, and law numbers taken modulo NLAW.
 task t_axi_corners();
@@ -612,6 +739,9 @@ task t_axi_corners();
       end
     end
   end
+  // READ AND WRITE IN ONE CYCLE, BACK TO BACK
+  axi_read_with_write(4, 0);
+  axi_read_with_write(4, 5);
   wr(RegPrfPeriod, 0, 4'hF, 0);
 
   // TRIGGER AND ARM IN ONE CYCLE
