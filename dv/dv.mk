@@ -2,7 +2,7 @@
 TB_TOP           := npa_tb
 TB_BUILD         := $(BUILD_DIR)/tb
 TB_F             := $(TB_BUILD)/npa_tb.f
-TB_SOURCES       := dv/tb/npa_model_dpi_pkg.sv dv/tb/npa_tb_pkg.sv dv/tb/npa_tb_if.sv \
+TB_SOURCES       := dv/tb/npa_post_norm_check.sv dv/tb/npa_model_dpi_pkg.sv dv/tb/npa_tb_pkg.sv dv/tb/npa_tb_if.sv \
                     dv/tb/npa_tb_env.sv dv/tb/npa_tb_tests.sv dv/tb/npa_tb.sv
 TB_MODEL_SOURCES := $(wildcard model/*.cpp) dv/dpi/npa_model_dpi.cpp
 TB_MODEL_HEADERS := $(wildcard model/*.h)

@@ -221,58 +221,6 @@ module npa_post_norm
               in_valid_i && in_tag_i.norm && in_wsum_i == '0 |-> ##Latency out_sample_o == '0)
   `NPA_ASSERT_KNOWN(norm_valid_known_a, out_valid_o)
 
-`ifndef SYNTHESIS
-  // EXACTNESS CHECK
-  function automatic logic signed [BeamSampleW-1:0] gain_reference(
-      input logic signed [BeamSampleW-1:0] sample, input logic [WsumW-1:0] wsum,
-      input logic [2:0] shift_n);
-    longint leading;
-    longint offset;
-    logic [RecipIdxW:0] row;
-    logic [RecipIdxW:0] next_row;
-    longint fraction;
-    longint recip;
-    longint product;
-    longint shift;
-    longint value;
-    if (wsum == '0) begin
-      return '0;
-    end
-    leading = 0;
-    for (int k = 0; k < WsumW; k++) begin
-      if (wsum[k]) begin
-        leading = longint'(k);
-      end
-    end
-    offset = (longint'(wsum) << (longint'(MantW) - leading)) - (64'sd1 <<< MantW);
-    row = (RecipIdxW + 1)'(offset >>> RecipFracW);
-    next_row = row + 1'b1;
-    fraction = offset % (64'sd1 <<< RecipFracW);
-    recip = longint'(RecipTable[row])
-        - ((longint'(RecipTable[row]) - longint'(RecipTable[next_row])) * fraction + 256) / 512;
-    product = longint'(sample) * recip;
-    shift = longint'(BeamFracW) + leading - longint'(shift_n);
-    if (shift <= 0) begin
-      value = product <<< -shift;
-    end else begin
-      value = (product + (64'sd1 <<< (shift - 1))) >>> shift;
-    end
-    if (value > longint'(SatMax)) begin
-      value = longint'(SatMax);
-    end else if (value < longint'(SatMin)) begin
-      value = longint'(SatMin);
-    end
-    return BeamSampleW'(value);
-  endfunction
-
-  logic signed [BeamSampleW-1:0] expected;
-
-  assign expected = gain_reference(in_sample_i, in_wsum_i, norm_shift_i);
-
-  `NPA_ASSERT(norm_exact_a, in_valid_i && in_tag_i.norm && !$isunknown({in_sample_i, in_wsum_i})
-                            |-> ##Latency out_sample_o == $past(expected, Latency))
-`endif
-
   `NPA_COVER(norm_zero_c, valid_q[Latency-2] && tag_q[Latency-2].norm && zero_q[Latency-2])
   `NPA_COVER(norm_left_shift_c, valid_q[4] && tag_q[4].norm && shift_e_q == '0)
   `NPA_COVER(norm_saturate_c,
