@@ -2,7 +2,10 @@
 # $(call SIM_RUN,file list,C/C++ sources,top,seed,options and plusargs)
 # Compiles and runs in four states. The exit status is 1 on $error, $fatal,
 # a failed assertion or a time-out.
-SIM_RUN = poppy sim -f $(1) $(2) --top $(3) --seed $(4) $(5)
+# poppy runs from SIM_WORK_DIR, so that the temporary files of poppy and its C
+# compiler stay below build/.
+SIM_WORK_DIR = build/sim-work
+SIM_RUN = tools/sim_in_build.sh $(SIM_WORK_DIR) sim -f $(1) $(2) --top $(3) --seed $(4) $(5)
 
 # $(call SIM_RANDOM_INIT,module,seed)
 # Every instance of the module starts from random two-state values.
@@ -16,7 +19,7 @@ SIM_TIMEOUT = -timeout $(1)
 SIM_NO_ASSERT = --no-assert
 
 # $(call SIM_ELAB,file list,top,options)
-SIM_ELAB = poppy sim --lint-only -f $(1) --top $(2) $(3)
+SIM_ELAB = tools/sim_in_build.sh $(SIM_WORK_DIR) sim --lint-only -f $(1) --top $(2) $(3)
 
 # ELABORATION CHECK
 # $(call ELAB_CHECK,top,file list,options)
