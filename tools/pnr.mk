@@ -34,14 +34,15 @@ PNR_REFERENCE = gatesyn ref --top $(1) -f $(2) $(4) \
   $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
   --findings $(3).findings -o $(3)
 
-# $(call PNR_EQUIV,folder,top,reference,netlist,stages,time limit in s)
+# $(call PNR_EQUIV,folder,top,reference,netlist,stages,time limit in s,x open)
 # The checker refuses inputs in its working folder and paths through links, so
 # real copies go to in/ below the folder, where the check runs. Only exit code
 # 0 is a proof. Synthesis takes rst_ni low at power-up and folds registers
 # that reset to constants, so the job names that reset. An x of the reference
-# is a value that the RTL leaves open (a case without a matching item, a read
-# past the end of an array), which synthesis may build as any value, so the
-# job takes it as any value that serves.
+# must agree in every value (golden_x: free). Where the RTL leaves a value open
+# (a case without a matching item, a read past the end of an array), synthesis
+# may build it as any value, and a nonempty seventh argument lets the job take
+# that x as any value that serves (golden_x: dont_care).
 PNR_EQUIV = rm -rf $(1)/in && mkdir -p $(1)/in \
   && cp $(3) $(1)/in/ref.v && cp $(3).boxes $(1)/in/ref.v.boxes \
   && cp $(4) $(1)/in/net.v && cp -r $(5) $(1)/in/stages \
@@ -53,7 +54,7 @@ PNR_EQUIV = rm -rf $(1)/in && mkdir -p $(1)/in \
     "verilog_design2_top: '$(2)'" \
     "liberty_files: [$(PNR_EQUIV_LIBS)]" \
     "mode: replace" \
-    "golden_x: dont_care" \
+    "golden_x: $(if $(strip $(7)),dont_care,free)" \
     "coarse_cells: true" \
     "clock: ['clk_i']" \
     "reset: {rst_ni: 0}" \
