@@ -26,6 +26,10 @@ PNR_FLOW_FILES := $(PNR_CONFIG) $(PNR_SDC) $(wildcard syn/pnr/*.tcl)
 PNR_RTL        = $(filter %.sv,$(shell cat $(RTL_F))) $(wildcard rtl/*.svh)
 PNR_ROOT       := $(BUILD_DIR)/layout
 
+# An x of the RTL must agree in every value in the equivalence checks. A layout
+# named here takes it as a value the RTL leaves open instead (see doc/layout.rst).
+PNR_X_OPEN ?=
+
 # An equivalence check that runs longer than this has no answer and fails.
 PNR_EQUIV_TIME_LIMIT ?= 3600
 
@@ -73,7 +77,7 @@ pnr-equiv-$(1): $(PNR_ROOT)/$(1)/flow.done $(PNR_ROOT)/$(1)/equiv/reference.v
 ifneq ($(PNR_SYNC_$(1)),)
 	python3 syn/pnr/sync_polarity.py $(call PNR_ROUTED,$(1)) $(PNR_ROOT)/$(1)/equiv/sync_true.v $(PNR_SYNC_$(1))
 endif
-	( $$(call PNR_EQUIV,$(PNR_ROOT)/$(1)/equiv,$(PNR_TOP_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/reference.v),$(call PNR_PROVED,$(1)),$(abspath $(PNR_ROOT)/$(1)/synth/stages),$(PNR_EQUIV_TIME_LIMIT)) ) \
+	( $$(call PNR_EQUIV,$(PNR_ROOT)/$(1)/equiv,$(PNR_TOP_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/reference.v),$(call PNR_PROVED,$(1)),$(abspath $(PNR_ROOT)/$(1)/synth/stages),$(PNR_EQUIV_TIME_LIMIT),$(filter $(1),$(PNR_X_OPEN))) ) \
 	  > $(PNR_ROOT)/$(1)/equiv/run.log 2>&1 \
 	  || { tail -n 20 $(PNR_ROOT)/$(1)/equiv/run.log; echo "$(1): equivalence not proved"; exit 1; }
 ifneq ($(PNR_SYNC_$(1)),)
