@@ -225,13 +225,13 @@ Stage                     Module                Cycles
 ========================  ====================  =============================
 input register            ``npa_post``          1
 aperture gain             ``npa_post_norm``     6
-FIR                       ``npa_post_fir``      11
-Hilbert FIR               ``npa_post_hilbert``  5 + log2 N_H (9 at N_H = 16)
+FIR                       ``npa_post_fir``      12
+Hilbert FIR               ``npa_post_hilbert``  6 + log2 N_H (10 at N_H = 16)
 magnitude squared         ``npa_post``          4
 square root               ``npa_isqrt``         22
 TCG                       ``npa_post_tcg``      7
 envelope item             ``npa_post_out``      2
-beam sample to envelope   ``npa_post``          62 at ``CPS`` 4 to 7
+beam sample to envelope   ``npa_post``          64 at ``CPS`` 4 to 7
 ========================  ====================  =============================
 
 Aperture gain. ``npa_post_norm`` has six stages: leading one of W, table read
@@ -243,6 +243,15 @@ the rounding of s > 0 share one path. With the tag's ``norm`` bit clear the
 sample passes unchanged, and with W = 0 it becomes zero, both with the same
 latency.
 
+Filter products. Each FIR and Hilbert FIR product is formed as two partial
+products in one stage, the 23-bit pair sum or difference times the unsigned low
+byte and times the signed high byte of the coefficient, and summed in the next.
+Every multiplier pair reads its own registered copy of its coefficient, so the
+wires from the shadow registers in ``npa_regs`` end at these copies instead of
+at the multipliers. The copies lag the shadow registers by one cycle, which no
+sample can see, because a commit waits for the unit to be idle. The split and
+the copies cost one cycle per filter.
+
 Hilbert FIR. The filter keeps its length in time, so its size follows
 ``CPS``. The delay line holds (4 N_H - 2) ``NBEAM`` + 1 samples, and the
 in-phase output is its centre tap.
@@ -250,9 +259,9 @@ in-phase output is its centre tap.
 ======== ===== ====== ============== =========================== ====
 ``CPS``  N_H   Taps   Hilbert stage  Beam sample to envelope     R
 ======== ===== ====== ============== =========================== ====
-2, 3     32    127    10             63                          95
-4 to 7   16    63     9              62                          63
-8        8     31     8              61                          47
+2, 3     32    127    11             65                          95
+4 to 7   16    63     10             64                          63
+8        8     31     9              63                          47
 ======== ===== ====== ============== =========================== ====
 
 Multipliers. The echo processing has 92 multipliers at the default build, 108
@@ -264,8 +273,9 @@ antisymmetric coefficients and the Hilbert FIR its constant length in time.
 Stage             Multipliers  Size
 ================  ===========  ===============================================
 aperture gain     2            9 by 9 (interpolation), 22 by 18 (sample)
-FIR               64           23 by 16, on 32 pair sums and 32 differences
-Hilbert FIR       N_H          23 by 16
+FIR               64           23 by 16, on 32 pair sums and 32 differences,
+                               each as 23 by 9 and 23 by 8 partial products
+Hilbert FIR       N_H          23 by 16, split as in the FIR
 magnitude         6            11 by 11, three partial products per square
 TCG               4            22 by 10 and 22 by 11, two halves of the gain
 ================  ===========  ===============================================
