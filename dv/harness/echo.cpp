@@ -126,6 +126,34 @@ void EchoSynth::add_echo(int receiver, double arrival_cycle, double amplitude, u
   for (; wall <= end; wall++) ring[wall & ring_mask_] += amplitude * pulse(strobe_cycle(wall) - arrival_cycle);
 }
 
+// Path in mm from the firing element at tx_x to the receiver, and the relative
+// amplitude of its echo (spreading and directivity, not the reflector's level).
+void EchoSynth::echo_path(const Reflector& reflector, double tx_x, int receiver, double* path,
+                          double* amplitude) const {
+  const double reference = std::hypot(reflector.x, reflector.z);
+  *amplitude = 1.0;
+  if (reflector.kind == ReflectorKind::kBackwall) {
+    *path = std::hypot(x_[receiver] - tx_x, 2.0 * reflector.z);
+    const double incidence = 2.0 * reflector.z / *path;
+    *amplitude = std::sqrt(2.0 * reflector.z / *path) * (directivity_ ? incidence * incidence : 1.0);
+    return;
+  }
+  const double out = std::hypot(reflector.x - tx_x, reflector.z);
+  const double back = std::hypot(reflector.x - x_[receiver], reflector.z);
+  *path = out + back - 2.0 * reflector.radius;
+  if (reflector.kind == ReflectorKind::kHole) {
+    *amplitude = std::sqrt(reference * reference / (out * back));
+  } else {
+    *amplitude = reference * reference / (out * back);
+  }
+  if (directivity_) *amplitude *= (reflector.z / out) * (reflector.z / back);
+}
+
+double EchoSynth::pulse_at(double samples) const {
+  if (std::fabs(samples) > lag_samples_) return 0.0;
+  return pulse(samples * cps_);
+}
+
 void EchoSynth::fire(int channel, uint64_t cycle) {
   if (channel >= elements_) return;
   const double tx = x_[channel];
@@ -135,26 +163,11 @@ void EchoSynth::fire(int channel, uint64_t cycle) {
   for (const Reflector& reflector : reflectors_) {
     const double full_scale = std::ldexp(std::pow(10.0, reflector.amplitude / 20.0), adc_width_ - 1);
     const double scale = full_scale / firing_;
-    const double reference = std::hypot(reflector.x, reflector.z);
     for (int rx = 0; rx < elements_; rx++) {
       double path = 0.0;
-      double amplitude = scale;
-      if (reflector.kind == ReflectorKind::kBackwall) {
-        path = std::hypot(x_[rx] - tx, 2.0 * reflector.z);
-        const double incidence = 2.0 * reflector.z / path;
-        amplitude *= std::sqrt(2.0 * reflector.z / path) * (directivity_ ? incidence * incidence : 1.0);
-      } else {
-        const double out = std::hypot(reflector.x - tx, reflector.z);
-        const double back = std::hypot(reflector.x - x_[rx], reflector.z);
-        path = out + back - 2.0 * reflector.radius;
-        if (reflector.kind == ReflectorKind::kHole) {
-          amplitude *= std::sqrt(reference * reference / (out * back));
-        } else {
-          amplitude *= reference * reference / (out * back);
-        }
-        if (directivity_) amplitude *= (reflector.z / out) * (reflector.z / back);
-      }
-      add_echo(rx, double(cycle) + lag_cycles + path * per_mm, amplitude, cycle);
+      double amplitude = 0.0;
+      echo_path(reflector, tx, rx, &path, &amplitude);
+      add_echo(rx, double(cycle) + lag_cycles + path * per_mm, scale * amplitude, cycle);
     }
   }
 }
@@ -185,30 +198,6 @@ void EchoSynth::sample(uint64_t wall, int* adc, int* ovr) {
     ovr[i] = over;
   }
   wall_++;
-}
-
-// EXPECTED ECHO TIME
-// The transmit wave reaches the reflector at the centroid of the element
-// wavelets, each weighted by the amplitude it brings there. At the transmit
-// focus every wavelet arrives at once. Off the focus, or off the axis, they
-// spread, and while the spread is short against the pulse their sum peaks at
-// the weighted mean. A stationary point would miss a reflector beside the
-// focus, where the arrivals only tilt across the array.
-double EchoSynth::round_trip(const Reflector& reflector, const std::vector<double>& tx_ideal,
-                             double rx_origin) const {
-  double weighted = 0.0;
-  double total = 0.0;
-  for (int i = 0; i < elements_ && i < static_cast<int>(tx_ideal.size()); i++) {
-    if (tx_ideal[i] < 0) continue;
-    const double distance = std::hypot(reflector.x - x_[i], reflector.z);
-    double amplitude = reflector.kind == ReflectorKind::kHole ? 1.0 / std::sqrt(distance) : 1.0 / distance;
-    if (directivity_) amplitude *= reflector.z / distance;
-    weighted += amplitude * ((kTTx + tx_ideal[i]) / cps_ + (distance - reflector.radius) / sample_mm_);
-    total += amplitude;
-  }
-  if (total <= 0) throw std::runtime_error("the transmit law fires no element");
-  const double back = std::hypot(reflector.x - rx_origin, reflector.z) - reflector.radius;
-  return weighted / total + lag_samples_ + back / sample_mm_;
 }
 
 }  // namespace npa_sim

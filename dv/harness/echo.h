@@ -43,9 +43,11 @@ class EchoSynth {
   double sample_mm() const { return sample_mm_; }
   double lag_samples() const { return lag_samples_; }
   double pulse_sigma_samples() const { return sigma_samples_; }
-  // Samples from the fire strobe to the echo peak at the law's origin, for a
-  // transmit law with the given ideal delays (cycles) and receive origin (mm).
-  double round_trip(const Reflector& reflector, const std::vector<double>& tx_ideal, double rx_origin) const;
+  double pulse_frequency() const { return frequency_ / sample_rate_; }  // cycles per sample
+  const std::vector<Reflector>& reflectors() const { return reflectors_; }
+  void echo_path(const Reflector& reflector, double tx_x, int receiver, double* path, double* amplitude) const;
+  // Pulse at the given samples from its envelope peak, zero beyond the cut.
+  double pulse_at(double samples) const;
   uint64_t clipped() const { return clipped_; }
 
  private:

@@ -3,7 +3,7 @@ HARNESS_ROOT := $(abspath $(HARNESS_DIR)/../..)
 BUILD_DIR ?= build
 
 # SCENE HARNESS
-HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,npa_sim.cpp bench.cpp echo.cpp law_table.cpp scene.cpp)
+HARNESS_SRCS := $(addprefix $(HARNESS_DIR)/,npa_sim.cpp bench.cpp das_reference.cpp echo.cpp law_table.cpp scene.cpp)
 HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h)
 HARNESS_OBJ := $(BUILD_DIR)/npa_sim_obj
 HARNESS_BIN := $(BUILD_DIR)/npa_sim
@@ -26,9 +26,13 @@ SCENE_NONORM_DIR := $(BUILD_DIR)/scenes-nonorm
 SCENE_JOBS ?= $(shell nproc)
 LAW_CACHE ?= $(BUILD_DIR)/laws
 
-TEST_TARGETS += scene-test
+# EXACT REFERENCE UNIT TEST
+DAS_TEST_SRCS := $(addprefix $(HARNESS_DIR)/,das_test.cpp das_reference.cpp echo.cpp law_table.cpp scene.cpp)
+DAS_TEST_BIN := $(BUILD_DIR)/das_test
 
-.PHONY: npa-sim scene-test scene-test-nonorm
+TEST_TARGETS += das-test scene-test
+
+.PHONY: npa-sim scene-test scene-test-nonorm das-test
 
 # The design is verilated once per change of the RTL; harness edits only recompile
 # the harness. Warnings are lint's business, here they would only stop the build.
@@ -44,6 +48,13 @@ $(HARNESS_OBJ)/Vnpa_top.mk: $(HARNESS_RTL) $(HARNESS_DIR)/harness.mk
 $(HARNESS_BIN): $(HARNESS_OBJ)/Vnpa_top.mk $(HARNESS_SRCS) $(HARNESS_HDRS) $(HARNESS_MODEL_LIB)
 	$(MAKE) --no-print-directory -C $(HARNESS_OBJ) -f Vnpa_top.mk -j $(HARNESS_JOBS) > $(HARNESS_OBJ)/build.log 2>&1 \
 	  || { tail -n 30 $(HARNESS_OBJ)/build.log; exit 1; }
+
+$(DAS_TEST_BIN): $(DAS_TEST_SRCS) $(HARNESS_HDRS)
+	@mkdir -p $(@D)
+	g++ -std=c++17 -O2 -Wall -Wextra -o $@ $(DAS_TEST_SRCS)
+
+das-test: $(DAS_TEST_BIN)
+	$(DAS_TEST_BIN)
 
 npa-sim: $(HARNESS_BIN)
 ifeq ($(CONFIG),$(HARNESS_DEFAULT))
@@ -66,7 +77,7 @@ define SCENE_RUN
 	@printf '%s\n' $(SCENES) | xargs -P $(SCENE_JOBS) -I {} sh -c \
 	  'begin=$$(date +%s); $(HARNESS_BIN) --scene {} $(1) --law-cache $(LAW_CACHE) --dump $(2)/{} \
 	     > $(2)/{}.log 2>&1; echo $$? $$(( $$(date +%s) - begin )) > $(2)/{}.status'
-	@status=0; within=0; measured=0; for scene in $(SCENES); do \
+	@status=0; within=0; measured=0; reference=0; for scene in $(SCENES); do \
 	  read code seconds < $(2)/$$scene.status || code=1; \
 	  echo "=== scene $$scene ($${seconds:-?} s)"; \
 	  if [ "$$code" = 0 ]; then \
@@ -78,6 +89,8 @@ define SCENE_RUN
 	  if [ -n "$$count" ]; then \
 	    within=$$((within + $${count% *})); measured=$$((measured + $${count#* })); \
 	  fi; \
+	  count=$$(sed -n 's/^tof-reference-count: //p' $(2)/$$scene.log); \
+	  if [ -n "$$count" ]; then reference=$$((reference + $${count% *})); fi; \
 	done; \
 	for scene in $(SCENES); do \
 	  if [ "$$(grep -c '^tof-level: ' $(2)/$$scene.log 2>/dev/null)" -gt 1 ]; then grep '^tof-level: ' $(2)/$$scene.log; fi; \
@@ -87,6 +100,10 @@ define SCENE_RUN
 	         printf "Time of flight at %s dB over the stepped scenes: %d of %d within 1/8 sample (%.1f%%)\n", \
 	           l, within[l], measured[l], 100 * within[l] / measured[l] } }'; \
 	figure="$$within of $$measured within 1/8 sample"; \
+	if [ $$measured -gt 0 ]; then \
+	  echo "Exact delay-and-sum reference over the same reflectors: $$reference of $$measured within 1/8 sample" \
+	    "($$(awk "BEGIN { printf \"%.1f\", 100 * $$reference / $$measured }")%)"; \
+	fi; \
 	if [ $$measured -eq 0 ]; then \
 	  echo "time of flight: no point reflector was measured"; status=1; \
 	elif [ "$(3)" = inform ]; then \

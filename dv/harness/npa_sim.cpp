@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "das_reference.h"
 #include "echo.h"
 #include "law_table.h"
 #include "npa_regs.h"
@@ -289,6 +290,8 @@ struct Target {
   int beam = -1;
   double expected = 0.0;  // record sample
   double offset_mm = 0.0;
+  bool budgeted = false;
+  TofBudget budget;  // against the geometric round trip
 };
 
 int bank_base(int law, int nlaw) { return law & (nlaw / 2); }
@@ -418,7 +421,11 @@ Checks run_level(const Options& options, const Scene& scene, const BuildConfig& 
   const std::vector<SequenceEntry> entries = plan_entries(table, build, aimed, scene.all_shots);
   if (static_cast<int>(entries.size()) > build.nlaw) throw std::runtime_error("more entries than the sequence table");
 
+  // The reference counts record samples in the lanes' own frame, which the
+  // time offset of the table and a band-pass FIR's half sample move.
+  const DasReference reference(synth, table, start, roll);
   const double time_shift = table.time_offset - start + (fir_excess - table.fir_delay);
+  const double frame_shift = time_shift - (table.delay_offset - start);
   for (Target& target : targets) {
     // The entry that transmits on the reflector's own law, else the first that receives on it.
     for (int pass = 0; pass < 2 && target.entry < 0; pass++) {
@@ -440,7 +447,7 @@ Checks run_level(const Options& options, const Scene& scene, const BuildConfig& 
       // Normal incidence only: the transmit wave at the origin plus the wall and back.
       target.expected = tx->t0 + 2.0 * reflector.z / synth.sample_mm() + time_shift;
     } else {
-      target.expected = synth.round_trip(reflector, tx->tx_ideal, rx->origin) + time_shift;
+      target.expected = reference.geometric(reflector, *tx, *rx) + frame_shift;
     }
   }
 
@@ -740,16 +747,36 @@ Checks run_level(const Options& options, const Scene& scene, const BuildConfig& 
     }
   }
 
-  std::printf("Gate A time of flight against the geometric round trip (record samples):\n");
-  if (tof_file) std::fprintf(tof_file, "reflector,kind,x_mm,z_mm,law,angle,offset_mm,shot,beam,expected,measured,error,within\n");
+  // TIME-OF-FLIGHT BUDGET
+  // Each column is an error against the geometric round trip: the exact
+  // delay-and-sum reference, the same with the law's knots, then with 1/16-sample
+  // delays and the cubic interpolator, and the model's gate A (equal to the design's).
+  for (Target& target : targets) {
+    const Reflector& reflector = scene.reflectors[target.reflector];
+    if (reflector.kind == ReflectorKind::kBackwall) continue;
+    target.budget = reference.measure(reflector, *table.find(entries[target.entry].tx_law), *table.find(target.law));
+    target.budgeted = true;
+  }
+
+  std::printf("Gate A time of flight against the geometric round trip (record samples), with the error of the exact\n"
+              "delay-and-sum reference, of the knots and of 1/16 delays with the cubic interpolator:\n");
+  if (tof_file) {
+    std::fprintf(tof_file, "reflector,kind,x_mm,z_mm,law,angle,offset_mm,shot,beam,geometric,measured,das_error,"
+                           "knots_error,cubic_error,model_error,within,das_within\n");
+  }
   int measured = 0;
   int within = 0;
+  int reference_within = 0;
   for (const Target& target : targets) {
     const Reflector& reflector = scene.reflectors[target.reflector];
     // Only point reflectors count. A hole echoes from a patch of its surface that a
     // point focal law does not model, and a back wall is specular.
     const bool counted = reflector.kind == ReflectorKind::kPoint;
     const Law* law = table.find(target.law);
+    const double das = target.budgeted ? target.budget.exact : NAN;
+    const double knots = target.budgeted ? target.budget.knots : NAN;
+    const double cubic = target.budgeted ? target.budget.rounded : NAN;
+    const bool das_good = target.budgeted && std::fabs(das) <= kTofLimit;
     for (size_t s = 0; s < bench.shots().size(); s++) {
       if (bench.shots()[s].entry != target.entry) continue;
       auto found = results.find({target.beam, static_cast<int>(s)});
@@ -765,16 +792,19 @@ Checks run_level(const Options& options, const Scene& scene, const BuildConfig& 
       if (counted) {
         measured++;
         within += good;
+        reference_within += das_good;
       }
       std::printf("  %-8s %-8s x %6.2f z %6.2f law %3d (%5.1f deg, focus %4.1f, %4.2f mm off) shot %zu beam %d: "
-                  "expected %8.3f, measured %8.3f%s, error %+7.3f %s\n",
+                  "expected %8.3f, measured %8.3f%s, error %+7.3f %s | das %+7.3f knots %+7.3f cubic %+7.3f%s\n",
                   kind_name(reflector.kind), reflector.label.c_str(), reflector.x, reflector.z, target.law,
-                  law ? law->angle : 0.0, law ? law->focus : 0.0, target.offset_mm, s, target.beam, target.expected, seen,
-                  valid ? "" : " (no fit)", error, counted ? (good ? "within 1/8" : "MISS") : "(not counted)");
+                  law ? law->angle : 0.0, law ? law->focus : 0.0, target.offset_mm, s, target.beam, target.expected,
+                  seen, valid ? "" : " (no fit)", error, counted ? (good ? "within 1/8" : "MISS") : "(not counted)",
+                  das, knots, cubic, counted && !das_good ? " (reference misses)" : "");
       if (tof_file) {
-        std::fprintf(tof_file, "%d,%s,%.3f,%.3f,%d,%.3f,%.3f,%zu,%d,%.4f,%.4f,%.4f,%d\n", target.reflector + 1,
-                     kind_name(reflector.kind), reflector.x, reflector.z, target.law, law ? law->angle : 0.0,
-                     target.offset_mm, s, target.beam, target.expected, seen, error, counted ? int(good) : -1);
+        std::fprintf(tof_file, "%d,%s,%.3f,%.3f,%d,%.3f,%.3f,%zu,%d,%.4f,%.4f,%.4f,%.4f,%.4f,%.4f,%d,%d\n",
+                     target.reflector + 1, kind_name(reflector.kind), reflector.x, reflector.z, target.law,
+                     law ? law->angle : 0.0, target.offset_mm, s, target.beam, target.expected, seen, das, knots,
+                     cubic, error, counted ? int(good) : -1, counted ? int(das_good) : -1);
       }
     }
   }
@@ -789,6 +819,9 @@ Checks run_level(const Options& options, const Scene& scene, const BuildConfig& 
       if (level == 0.0) {
         std::printf("Time of flight: %d of %d point reflectors within 1/8 sample (%.1f%%), target 95%%: %s\n", within,
                     measured, 100.0 * fraction, good ? "PASS" : "FAIL");
+        std::printf("Time of flight of the exact delay-and-sum reference: %d of %d point reflectors within 1/8 sample "
+                    "(%.1f%%)\n",
+                    reference_within, measured, 100.0 * reference_within / measured);
       } else {
         std::printf("Time of flight at %+.0f dB: %d of %d point reflectors within 1/8 sample (%.1f%%)\n", level, within,
                     measured, 100.0 * fraction);
@@ -796,7 +829,10 @@ Checks run_level(const Options& options, const Scene& scene, const BuildConfig& 
       // The target is over the point reflectors of every scene at their own
       // level, so scene-test adds these counts up and judges the total. The
       // other levels are reported on their own.
-      if (level == 0.0) std::printf("tof-count: %d %d\n", within, measured);
+      if (level == 0.0) {
+        std::printf("tof-count: %d %d\n", within, measured);
+        std::printf("tof-reference-count: %d %d\n", reference_within, measured);
+      }
       std::printf("tof-level: %+.0f %d %d\n", level, within, measured);
     }
   }
