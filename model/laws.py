@@ -96,6 +96,7 @@ class Law:
         self.tx_ideal = None
         self.tx_code = None
         self.t0 = 0.0
+        self.tx_shift = 0.0
         self.apod = None
         self.aperture = None
         self.positions = None
@@ -129,6 +130,17 @@ def transmit(geometry, law, args):
     law.tx_ideal = ideal
     law.tx_code = codes
     law.t0 = T_TX / geometry.cps + args.probe_delay + origin_samples
+
+    # Rounding the transmit delays to whole cycles moves the wave at the focus by
+    # the mean of the rounding, weighted by what each element brings there. The
+    # receive delays take it out, because every echo of the law moves with it.
+    rounding = (codes[enabled] - ideal[enabled]) / geometry.cps
+    if law.focus > 0:
+        reach = np.hypot(focus_x - x, focus_z)
+        share = focus_z / reach**2
+    else:
+        share = np.ones(len(x))
+    law.tx_shift = float((share * rounding).sum() / share.sum())
 
 
 # APERTURE
@@ -193,7 +205,7 @@ def receive_delays(geometry, law, start, rec_len, offset, first_range):
     x = np.zeros(geometry.channels)
     x[: geometry.elements] = geometry.x
     extra = np.hypot(point_x[None, :] - x[:, None], point_z[None, :]) - depth[None, :]
-    return offset - extra / geometry.sample_mm, extra / geometry.sample_mm
+    return offset - extra / geometry.sample_mm - law.tx_shift, extra / geometry.sample_mm
 
 
 # SEGMENT FIT
