@@ -46,6 +46,7 @@ module tb_tfm_dgen
   );
   import "DPI-C" function void tfm_dgen_ref_report();
   import "DPI-C" function int tfm_dgen_ref_failures();
+  import "DPI-C" function int tfm_dgen_ref_cover_missing();
 
   // DEVICE UNDER TEST
   logic                          clk;
@@ -138,6 +139,10 @@ module tb_tfm_dgen
 
   // MONITOR
   always @(negedge clk) begin
+    // The random start state meets the first reset edge in time 0, so the check starts later.
+    if (cycle > 0 && !rst_n && (rd_valid || sum_valid || issue_beat)) begin
+      fail("output valid during reset");
+    end
     if (rst_n) begin
       if (quiet && (rd_valid || sum_valid || issue_beat)) begin
         fail("output valid after proc_abort_i");
@@ -305,7 +310,8 @@ module tb_tfm_dgen
              int'($urandom_range(160 * 1024)) - 80 * 1024, int'($urandom_range(120)), length);
   endtask
 
-  // abort_at: pixels issued before proc_abort_i, -1 for none, -2 to abort before proc_start_i
+  // abort_at: pixels issued before proc_abort_i, -1 for none, -2 to abort before proc_start_i,
+  // below -2 for a reset after -abort_at pixels
   task automatic run_shot(input int element, input bit first, input bit last, input int proc_delay,
                           input int stall, input int abort_at, input int permille);
     int t_cap;
@@ -351,6 +357,10 @@ module tb_tfm_dgen
         abort_now();
         return;
       end
+      if (abort_at < -2 && issued >= -abort_at) begin
+        reset_now();
+        return;
+      end
       step();
       wait_cycles++;
     end
@@ -375,10 +385,40 @@ module tb_tfm_dgen
     quiet = 1'b0;
   endtask
 
+  // The reset is released in the cycle after the next rising edge, as the synchronizer of
+  // the top releases it.
+  task automatic reset_now();
+    #2;
+    rst_n = 1'b0;
+    quiet = 1'b1;
+    shot_open = 1'b0;
+    pending_count = 0;
+    repeat (3) step();
+    rst_n = 1'b1;
+    repeat (DrainCycles) step();
+    quiet = 1'b0;
+  endtask
+
   task automatic all_transmits(input int stall);
     for (int element = 0; element < Nch; element++) begin
       run_shot(element, element == 0, element == Nch - 1, int'($urandom_range(220, 1)), stall, -1,
                1000);
+    end
+  endtask
+
+  // Row 0 at depth 0 with DX = 1024 gives delays of whole samples, so T0 sets the phase of
+  // every pair. The three offsets place reads at k = -1, at p = L - 1.5 and at k = L - 1
+  // with phase 15.
+  task automatic exact_grids(input int nx, input bit every_transmit);
+    int offsets[3] = '{-1536, 2560, 1984};
+    foreach (offsets[index]) begin
+      set_grid(nx, 1, 1, 0, 0, 1024, 1024, 4095, offsets[index], 0, 64);
+      if (every_transmit) begin
+        all_transmits(0);
+      end else begin
+        run_shot(0, 1'b1, 1'b0, 1, 0, -1, 1000);
+        run_shot(int'($urandom_range(Nch - 1)), 1'b0, 1'b1, 60, 1, -1, 1000);
+      end
     end
   endtask
 
@@ -405,6 +445,10 @@ module tb_tfm_dgen
     set_grid(20, 4, 2, -3000, 1, 1, 1, 2048, 0, 0, 64);
     all_transmits(0);
 
+    exact_grids(32, 1'b1);
+    set_grid(32, 2, 4, -4096, 0, 1024, 2048, 1024, -1088, 0, 64);
+    all_transmits(1);
+
     // Aborts before and during the scan, each followed by a whole shot
     random_grid(24, 3, 2);
     run_shot(3, 1'b1, 1'b0, 40, 0, -2, 1000);
@@ -413,6 +457,12 @@ module tb_tfm_dgen
     run_shot(5, 1'b0, 1'b1, 30, 1, -1, 1000);
     run_shot(0, 1'b1, 1'b0, 1, 0, 1, 1000);
     run_shot(Nch - 1, 1'b0, 1'b1, 1, 2, -1, 1000);
+
+    // Resets in mid-scan, each followed by a whole shot
+    run_shot(2, 1'b1, 1'b0, 20, 0, -30, 1000);
+    run_shot(2, 1'b1, 1'b0, 20, 0, -1, 1000);
+    run_shot(7, 1'b0, 1'b1, 20, 2, -50, 1000);
+    run_shot(7, 1'b0, 1'b1, 20, 2, -1, 1000);
   endtask
 
   task automatic default_suite();
@@ -426,6 +476,8 @@ module tb_tfm_dgen
                  int'($urandom_range(700, 1)), 1 + index % 2, -1, 1000);
       end
     end
+
+    exact_grids(64, 1'b0);
 
     // The full default grid, lanes checked on a sample of the pixels
     random_grid(256, 256, 2);
@@ -474,10 +526,11 @@ module tb_tfm_dgen
     end
 
     tfm_dgen_ref_report();
+    errors += tfm_dgen_ref_cover_missing();
     if (errors == 0 && tfm_dgen_ref_failures() == 0) begin
       $display("tfm dgen: PASSED (suite %s, NCH %0d, %0d cycles)", suite, Nch, cycle);
     end else begin
-      $display("tfm dgen: FAILED with %0d errors", errors);
+      $error("tfm dgen: FAILED with %0d errors", errors);
     end
     $finish;
   end
