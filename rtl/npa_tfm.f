@@ -12,6 +12,7 @@ rtl/npa_isqrt.sv
 rtl/npa_adder_tree.sv
 rtl/tfm/npa_tfm_regs_axi.sv
 rtl/tfm/npa_tfm_regs_table.sv
+rtl/tfm/npa_tfm_regs_events.sv
 rtl/tfm/npa_tfm_regs.sv
 rtl/tfm/npa_tfm_seq.sv
 rtl/tfm/npa_tfm_capture_lane.sv

@@ -482,92 +482,61 @@ module npa_tfm_regs
       .active_o(hilbert_o)
   );
 
-  // ERRORS AND INTERRUPT CAUSES
-  // A clearing write and an event in the same cycle leave the bit set.
-  logic [ErrBits-1:0] err_q;
-  logic [ErrBits-1:0] err_set;
-  logic [ErrBits-1:0] err_clear;
-  logic [IrqBits-1:0] irq_q;
-  logic [IrqBits-1:0] irq_set;
-  logic [IrqBits-1:0] irq_clear;
-  logic               any_ovr;
-
-  assign any_ovr = adc_strobe_i && |adc_ovr_i;
+  // EVENTS
+  logic [    ErrBits-1:0]       err_clear;
+  logic [    IrqBits-1:0]       irq_clear;
+  logic [OvrWords*32-1:0]       ovr_clear;
+  logic [   Counters-1:0]       count_clear;
+  logic [    ErrBits-1:0]       err_q;
+  logic [    IrqBits-1:0]       irq_q;
+  logic [OvrWords*32-1:0]       ovr_q;
+  logic [   Counters-1:0][31:0] count_q;
 
   always_comb begin
-    err_set                   = '0;
-    err_set[ErrStrobe]        = ev_strobe_err_i;
-    err_set[ErrOverrange]     = any_ovr;
-    err_set[ErrWdog]          = ev_wdog_i;
-    err_set[ErrCommitRefused] = commit_refuse;
-    err_set[ErrArmRefused]    = ev_arm_refused_i;
-
-    irq_set                   = '0;
-    irq_set[IrqFrameEnd]      = ev_frame_end_i;
-    irq_set[IrqError]         = |(err_set & ~err_q);
-    irq_set[IrqOverrun]       = ev_overrun_i;
-    irq_set[IrqDrop]          = ev_drop_i;
-    irq_set[IrqCommit]        = commit_apply || commit_refuse;
-    irq_set[IrqAbortEnd]      = ev_abort_end_i;
-  end
-
-  assign err_clear = (write && word_addr == RegErr) ? req_wdata[ErrBits-1:0] & wmask[ErrBits-1:0]
-                                                     : '0;
-  assign irq_clear = (write && word_addr == RegIrqStatus) ? req_wdata[IrqBits-1:0] &
-                     wmask[IrqBits-1:0] : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-      irq_q <= '0;
-    end else begin
-      err_q <= (err_q & ~err_clear) | err_set;
-      irq_q <= (irq_q & ~irq_clear) | irq_set;
+    err_clear   = '0;
+    irq_clear   = '0;
+    ovr_clear   = '0;
+    count_clear = '0;
+    if (write && word_addr == RegErr) begin
+      err_clear = req_wdata[ErrBits-1:0] & wmask[ErrBits-1:0];
     end
-  end
-
-  // STICKY OVERRANGE
-  logic [OvrWords*32-1:0] ovr_q;
-  logic [OvrWords*32-1:0] ovr_set;
-  logic [OvrWords*32-1:0] ovr_clear;
-
-  always_comb begin
-    ovr_set = '0;
-    ovr_set[NCH-1:0] = adc_strobe_i ? adc_ovr_i : '0;
-    ovr_clear = '0;
+    if (write && word_addr == RegIrqStatus) begin
+      irq_clear = req_wdata[IrqBits-1:0] & wmask[IrqBits-1:0];
+    end
     if (write && hit_ovr) begin
       ovr_clear[32*ovr_index+:32] = req_wdata & wmask;
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ovr_q <= '0;
-    end else begin
-      ovr_q <= (ovr_q & ~ovr_clear) | ovr_set;
+    if (write && hit_counter) begin
+      count_clear[counter_index] = 1'b1;
     end
   end
 
-  // COUNTERS
-  // Saturating. Any write to a counter restarts it at the events of the write cycle.
-  logic [Counters-1:0][31:0] count_q;
-  logic [Counters-1:0]       count_event;
-
-  assign count_event = {ev_drop_i, ev_overrun_i, ev_shot_i, ev_frame_end_i};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else begin
-      for (int unsigned index = 0; index < Counters; index++) begin
-        if (write && hit_counter && counter_index == 2'(index)) begin
-          count_q[index] <= 32'(count_event[index]);
-        end else if (count_event[index] && count_q[index] != '1) begin
-          count_q[index] <= count_q[index] + 32'd1;
-        end
-      end
-    end
-  end
+  npa_tfm_regs_events #(
+      .NCH(NCH)
+  ) u_events (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .adc_strobe_i    (adc_strobe_i),
+      .adc_ovr_i       (adc_ovr_i),
+      .ev_strobe_err_i (ev_strobe_err_i),
+      .ev_wdog_i       (ev_wdog_i),
+      .ev_arm_refused_i(ev_arm_refused_i),
+      .ev_overrun_i    (ev_overrun_i),
+      .ev_shot_i       (ev_shot_i),
+      .ev_frame_end_i  (ev_frame_end_i),
+      .ev_drop_i       (ev_drop_i),
+      .ev_abort_end_i  (ev_abort_end_i),
+      .commit_apply_i  (commit_apply),
+      .commit_refuse_i (commit_refuse),
+      .err_clear_i     (err_clear),
+      .irq_clear_i     (irq_clear),
+      .ovr_clear_i     (ovr_clear),
+      .count_clear_i   (count_clear),
+      .err_o           (err_q),
+      .irq_o           (irq_q),
+      .ovr_o           (ovr_q),
+      .count_o         (count_q)
+  );
 
   // READ DATA
   logic [AxiDw-1:0] status_word;
@@ -674,11 +643,9 @@ module npa_tfm_regs
   `NPA_ASSERT(active_list_in_range_a, cfg_o.tx_count != '0 |-> 32'(cfg_o.tx_first) < NCH)
   `NPA_ASSERT(active_grid_legal_a,
               cfg_o.nx[1:0] == 2'd0 && cfg_o.nz != '0 && cfg_o.fire_width != 8'd0)
-  `NPA_ASSERT(error_raises_irq_a, |(err_set & ~err_q) |=> irq_q[IrqError])
   `NPA_ASSERT_KNOWN(cfg_known_a, cfg_o)
   `NPA_ASSERT_KNOWN(pulses_known_a, {arm_o, disarm_o, abort_o, commit_pending_o, irq_o})
   `NPA_COVER(commit_refused_c, commit_refuse)
   `NPA_COVER(commit_waits_c, commit_pending_q && !commit_ok_i)
-  `NPA_COVER(clear_meets_event_c, |(err_clear & err_set))
 
 endmodule
