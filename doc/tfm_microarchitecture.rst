@@ -251,8 +251,11 @@ CPS Multipliers  Coefficients by phase
 8   2            0-1, 2-3, ..., 14-15
 === ============ ====================================
 
-The coefficient of each multiplier is selected once for all lanes and
-registered beside the pre-add stage. Each multiplier keeps its own accumulator
+The coefficient of each multiplier is selected once for all lanes. Every lane
+registers its own copy of the coefficients, the one-hot phase, the fill flags,
+the accumulate controls and the DC shift of the multiply stage, because one
+shared copy would drive thousands of mux and multiplier inputs across 64 lanes.
+The copies carry the keep attribute. Each multiplier keeps its own accumulator
 over the phases, so no stage holds more than one adder. The rounding constant
 2^14 enters with the first product of multiplier 0, which saves a rounding
 stage. The accumulators then go through ``npa_adder_tree`` (ceil(log2
