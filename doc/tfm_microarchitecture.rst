@@ -440,6 +440,144 @@ default     Verilator  363,456      0.032224
 The two simulators draw different random numbers, so the sampled pixels of the
 default suite differ.
 
+Pixel sum
+---------
+
+``npa_tfm_sum`` has one lane (``npa_tfm_sum_lane``) per receive element, two
+``npa_adder_tree`` instances of ``NCH`` inputs and the transmit weight stage.
+Every stage holds one multiply or one adder level. The valid bit is reset and
+travels with the tag on a line of its own, so the unit has no stall and a fixed
+latency of 7 + ceil(log2 ``NCH``) cycles from ``in_valid_i`` to
+``out_valid_o`` (13 at the default build).
+
+====== ====================================================== =====================
+Cycle  Stage                                                  Widths
+====== ====================================================== =====================
+1      window, phase, active bit and receive weight held      window 4 x 16
+2      (16 - f) a_k and f a_k+1, for I and Q                  21 signed
+3      v, their sum                                           21 signed
+4      v w_r                                                  32 signed
+5      u = (v w_r + 2^13) >>> 14, or 0 for an inactive lane   17 signed
+6..    adder trees, one level a cycle                         17 + ceil(log2
+                                                              ``NCH``) signed
++1     s w_e                                                  34 signed at 64
++2     t = (s w_e + 2^9) >>> 10, ``out_valid_o``              23 signed at 64
+====== ====================================================== =====================
+
+The receive weight is delayed with its lane so that a change of the table
+meets the pixel it belongs to. The transmit weight is picked from
+``tx_weight_i`` by ``shot_i.element`` into a register in every cycle, which is
+safe because the sequencer holds ``shot_i`` through processing. The tree width
+holds every t, because the magnitude of t never exceeds that of s.
+
+Image memory
+------------
+
+``npa_tfm_accum`` keeps the image as complex sums of A bits per part, four
+pixels to a row of 8A bits (224 bits at the default build). The memory has
+``NPIX_MAX`` / 4 rows in one ``npa_ram_1rw``, which the wrapper builds from
+the one-port macros (48 macros of 2,048 x 39 for 16,384 rows of 224 bits at
+the default build). Pixel 4b + i of the grid lies in row b at bits
+[2Ai +: A] (I) and [2Ai + A +: A] (Q).
+
+Pixels arrive in groups of four on consecutive cycles, and groups start at
+least four cycles apart. The accumulator counts groups from the pixel tagged
+``grid_start``, and the count is the row address. With the first pixel of a
+group in cycle g, the schedule is:
+
+===== ==================================================================
+Cycle Action
+===== ==================================================================
+g     pixel 0 held, row address and the group's transmit kind taken
+g + 1 pixel 1 held, row read (not on the first transmit)
+g + 2 pixel 2 held, read data appears
+g + 3 read data registered, pixel 3 taken, the four sums formed
+g + 4 row written (not on the last transmit)
+===== ==================================================================
+
+A group writes three cycles after its own read, and because groups start at
+least four cycles apart, the next group reads no earlier than the cycle after
+that write. The port therefore never receives two requests in one cycle. Each pixel is read and written once per shot, so there is no
+hazard between a write and a later read of the same row. The first transmit
+adds the pixels to zero and writes, so the image needs no clearing between
+frames. The last transmit skips the write and hands the four sums to the
+output unit in cycles g + 4 to g + 7, one a cycle with their tags.
+
+``done_o`` is a pulse in cycle g + 5 after the group that holds the
+``grid_end`` pixel, or in g + 8 during the last transmit. From the last pixel
+at the input, that is two cycles, or five during the last transmit.
+
+``proc_abort_i`` cancels the read, write and hand-off still pending, and
+inputs are dropped from the abort until the next ``proc_start_i``. An
+assertion checks that no pixel arrives outside a shot or that window, that
+groups are whole and aligned to the grid, and that a start meets an idle
+unit.
+
+Output
+------
+
+``npa_tfm_out`` turns each image sum into a pixel and packs four pixels into a
+beat. When the fourth pixel of a beat enters in cycle c, the beat is written
+into the FIFO in cycle c + 6 + A (34 cycles later at the default build).
+
+======= =============================================== ======================
+Cycle   Stage                                           Widths
+======= =============================================== ======================
+1       abs(I), abs(Q)                                  A
+2       partial products of the halves h and l of each  at most 15 x 15
+        magnitude: h^2, h l, l^2
+3       squares, {h^2, l^2} + 2^(n+1) h l with n the    2A
+        width of l
+4       I^2 + Q^2                                       2A
+5..4+A  exact square root (``npa_isqrt``, one bit a     A
+        stage)
+5+A     mag + 2^(s-1) for s > 0                         A + 1
+6+A     shift by s and saturation to 65535              16
+======= =============================================== ======================
+
+Pixels 0 to 2 of a beat wait in registers. The fourth completes the beat,
+which is written into the FIFO in the same cycle. The beat takes FRAME_START
+and ROW_START from its first pixel's tag, and TLAST and OVERRANGE (from
+``frame_ovr_i``) from its last pixel's ``grid_end``. The FIFO is an
+``npa_fifo`` of 512 entries of 69 bits (TLAST, TUSER and TDATA) in RAM, whose
+output drives the stream directly, so a beat once offered stays until it is
+taken. TDATA and TUSER read zero while TVALID is low.
+
+Issue credit
+~~~~~~~~~~~~
+
+A count of beats in flight rises with ``issue_beat_i`` and falls with each
+beat written into the FIFO. ``issue_ok_o`` is high when the FIFO count, the
+beats in flight and the closing slot together are below 512. Because
+``issue_beat_i`` comes one cycle after the issue and the next group is sampled
+four cycles later at the earliest, the count is current whenever it is used.
+At the default build about 22 beats are in flight from issue to FIFO write,
+so a stall of any length fills the FIFO and then holds issue with no beat
+refused.
+
+Early end of a frame
+~~~~~~~~~~~~~~~~~~~~
+
+``proc_abort_i`` and ``frame_abort_i`` clear the valid bits of the pipeline,
+the beat in packing and the count of beats in flight. Pixels already in the
+square-root pipeline are ignored for A + 1 cycles after the abort. On
+``frame_abort_i`` the unit looks at whether a beat of the current frame has
+been written into the FIFO:
+
+* If one has, a closing beat (zero pixels, TUSER TRUNCATED alone, TLAST) is
+  placed in the closing slot, and ``ev_frame_end_o`` and ``done_o`` pulse in
+  the next cycle. The slot moves the beat into the FIFO in the first cycle in
+  which the FIFO has room, behind every beat already queued.
+* If none has, ``ev_drop_o`` and ``done_o`` pulse in the next cycle and
+  nothing of the frame reaches the stream.
+
+The slot needs no FIFO entry at the abort, and it counts against the issue
+credit, so no beat of a later frame can be written ahead of it. After a
+normal last beat, ``ev_frame_end_o`` and ``done_o`` pulse in the cycle after
+its FIFO write. ``empty_o`` is high when the FIFO and the slot are empty.
+
+A reset empties the FIFO and the slot, and TVALID is low from the reset on.
+
 Invariants
 ----------
 
