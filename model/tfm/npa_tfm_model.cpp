@@ -84,6 +84,7 @@ void Model::reset() {
   tx_position_ = 0;
   shot_open_ = false;
   trigger_pending_ = false;
+  disarm_grace_ = -1;
 
   wall_ = 0;
   channels_.assign(config_.nch, ChannelState{});
@@ -327,6 +328,7 @@ void Model::act_on_command(uint32_t command) {
     if (!in_frame_) commit_now();
   }
   if (command & kCmdAbort) {
+    disarm_grace_ = -1;
     cut_frame();
     armed_ = false;
     arm_pending_ = false;
@@ -338,6 +340,9 @@ void Model::act_on_command(uint32_t command) {
     if (in_frame_) {
       disarm_at_end_ = true;
     } else {
+      // A trigger accepted before the disarm starts a frame that the model sees
+      // only at its fire, at most T_SETUP + CPS cycles later.
+      if (armed_) disarm_grace_ = wall_ + (kSetupCycles + config_.cps) / config_.cps + 1;
       armed_ = false;
     }
   } else if (command & kCmdArm) {
@@ -444,6 +449,11 @@ void Model::trigger_lost() {
 void Model::strobe_too_soon() { set_error(kErrStrobe); }
 
 void Model::fire(int element, int64_t fire_index) {
+  if (!armed_ && !in_frame_ && fire_index <= disarm_grace_) {
+    armed_ = true;
+    disarm_at_end_ = true;
+  }
+  disarm_grace_ = -1;
   if (!armed_) {
     std::ostringstream text;
     text << "fire of element " << element << " at wall index " << fire_index << " while disarmed";

@@ -330,6 +330,7 @@ class Model {
   int tx_position_ = 0;
   bool shot_open_ = false;
   bool trigger_pending_ = false;
+  int64_t disarm_grace_ = -1;  // last fire index of a trigger accepted before a disarm
 
   // Channel processing
   int64_t wall_ = 0;

@@ -754,14 +754,17 @@ package npa_tfm_tb_env_pkg;
 
     // WAITS
     task wait_frames(longint count, longint limit = 1_000_000);
-      longint target;
+      wait_frames_total(frames_seen + count, limit);
+    endtask
+
+    // Until the stream has ended the given number of frames since reset
+    task wait_frames_total(longint target, longint limit = 1_000_000);
       longint deadline;
-      target = frames_seen + count;
       deadline = cycle + limit;
       while (frames_seen < target) begin
         @(posedge vif.clk);
         if (cycle > deadline) begin
-          fail($sformatf("%0d frames seen of %0d expected", frames_seen - target + count, count));
+          fail($sformatf("%0d frames ended on the stream, expected %0d", frames_seen, target));
           return;
         end
       end

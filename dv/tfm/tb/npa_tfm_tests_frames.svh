@@ -238,11 +238,12 @@ endtask
 
 // Triggers while a shot is in progress are lost and keep the transmit position.
 task t_tfm_overrun();
-  int unsigned count;
+  longint frames_before;
   bring_up();
   configure(small_grid(3));
   set_ctrl(CtrlTrigExt);
   wr(RegCntOverrun, 0);
+  frames_before = frames_seen;
   arm();
   for (int shot = 0; shot < 3; shot++) begin
     ext_trigger();
@@ -255,7 +256,7 @@ task t_tfm_overrun();
     wait_idle_phase();
     wait_cycles(8);
   end
-  wait_frames(1);
+  wait_frames_total(frames_before + 1);
   drain();
   rd_expect(RegCntOverrun, 1);
   rd_expect(RegIrqStatus, IrqOverrun, IrqOverrun);

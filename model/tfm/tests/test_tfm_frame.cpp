@@ -330,8 +330,22 @@ void test_cut_frames() {
   CHECK_EQ(value, 2u);
   CHECK(model.frames().empty());
 
+  // A disarm between a frame's trigger and its fire lets that frame run.
+  write(model, kRegCmd, kCmdArm);
+  write(model, kRegCmd, kCmdDisarm);
+  CHECK(!model.armed());
+  for (int w = 300; w < 450; ++w) {
+    if (w == 312) model.fire(0, 310);
+    model.strobe(stimulus.adc[w].data(), stimulus.ovr[w].data());
+  }
+  CHECK_EQ(model.problems().size(), size_t{0});
+  CHECK_EQ(model.frames().size(), size_t{1});
+  CHECK(!model.armed());
+  while (model.pop_beat(&expected)) {
+  }
+
   // A fire while disarmed is a fault of the event sequence.
-  model.fire(0, 400);
+  model.fire(0, 600);
   CHECK_EQ(model.problems().size(), size_t{1});
 }
 
