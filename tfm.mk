@@ -32,6 +32,7 @@ include model/tfm/tfm_model.mk
 include dv/tfm/unit/dgen/dgen.mk
 include dv/tfm/tb/tb.mk
 include dv/tfm/harness/harness.mk
+include formal/tfm/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 
