@@ -41,21 +41,23 @@ Results
 -------
 
 Both columns are the default build but for ``DLY_DEPTH``. The first column is
-measured by ``make synth``, the second by ``make synth DLY_DEPTH=512``.
+measured by ``make synth``, the second by ``make synth DLY_DEPTH=512``. The
+second column was measured before the filter products were split and has not
+been measured again since.
 
 ====================================  ===============  ===============
 Figure                                DLY_DEPTH 1024   DLY_DEPTH 512
 ====================================  ===============  ===============
-Cells                                 783,062          776,195
-Flops                                 153,357          153,219
-Cell area (um2)                       572,849          542,712
+Cells                                 810,263          776,195
+Flops                                 159,748          153,219
+Cell area (um2)                       576,526          542,712
 fakeregfile_64x64                     328              200
 fakeram7_256x256                      128              128
 fakeram7_128x64                       80               80
 fakeram7_256x32                       2                2
 Macros in all                         538              410
-Worst setup slack, estimate (ps)      +72.6            +85.5
-Worst setup slack, unbuffered (ps)    -351.2           -337.1
+Worst setup slack, estimate (ps)      +78.8            +85.5
+Worst setup slack, unbuffered (ps)    -350.3           -337.1
 ====================================  ===============  ===============
 
 The macros by RAM are the same in both builds but for the delay RAM.
@@ -97,6 +99,10 @@ three places:
 - the weight-sum tree and its delay line in ``npa_sum``, and the aperture-gain
   stage at the head of ``npa_post``.
 
+The split filter products added 27,201 cells and 6,391 flops to the default
+build. The coefficient copies take 1,280 flops (64 FIR and 16 Hilbert
+coefficients of 16 bits), and the partial products about 5,000.
+
 A run takes about 2.5 minutes of CPU and 2.7 GB. On 8 shared cores it took
 about 4.5 minutes of wall time with both builds side by side, and 2.5 minutes
 alone.
@@ -121,15 +127,16 @@ sequencer fix of the empty sweep, then a miss of 120 ps in the aperture-gain
 product, then, with that product split, a miss of 34 ps in the FIR adder
 tree. ``make synth`` therefore aims at 97% of the period (78 ps), and the
 figures above count against the full period. Both builds meet the clock by the
-estimate. The latest paths are single adder-tree levels of the FIR and the
-Hilbert FIR, which synthesis builds as slow ripple adders for area.
+estimate. The latest paths are single adder-tree levels of the FIR, which
+synthesis builds as slow ripple adders for area, and the DC estimate update of
+the channel lanes.
 
 ============================================  ===========================================  ==========
 Start                                         End                                          Slack (ps)
 ============================================  ===========================================  ==========
-``u_post.u_fir.tree_q[44][0]``                ``u_post.u_fir.tree_q[54][41]``              +72.6
-``u_post.u_fir.tree_q[46][0]``                ``u_post.u_fir.tree_q[55][41]``              +75.9
-``u_post.u_hilbert.tree_q[9][0]``             ``u_post.u_hilbert.tree_q[12][41]``          +78.8
+``u_post.u_fir.tree_q[29][0]``                ``u_post.u_fir.tree_q[46][39]``              +78.8
+``u_chan.mul_valid_q``                        ``u_chan.g_lane[30].u_lane.dc_q[31]``        +84.0
+``u_post.u_fir.tree_q[7][0]``                 ``u_post.u_fir.tree_q[35][39]``              +84.3
 ============================================  ===========================================  ==========
 
 The worst unbuffered endpoint of each module, default build:
@@ -137,19 +144,21 @@ The worst unbuffered endpoint of each module, default build:
 ============================  ======================================  ==========
 Module (instance)             Start                                   Slack (ps)
 ============================  ======================================  ==========
-output FIFO staging buffer    ``u_post.u_out.tag_q``                  -351.2
-npa_post_fir (``u_fir``)      ``u_regs.u_shadow.fir_a_active_q``      -311.4
-npa_post_hilbert              ``u_regs.u_shadow.hilbert_active_q``    -271.9
-npa_sum_lane                  ``coef_q``                              -111.9
-npa_post_norm (``u_norm``)    ``u_post.u_norm.recip_c_q``             -89.7
-npa_gate_unit                 ``u_gate.in_ungained_q``                +24.9
-npa_post_tcg                  ``u_post.u_tcg.gain_q``                 +34.2
-npa_chan_lane                 ``gain_q``                              +37.2
+output FIFO staging buffer    ``u_post.u_out.tag_q``                  -350.3
+law memory knot RAM address   ``u_regs.sweep_active_q``               -269.1
+npa_post_fir (``u_fir``)      ``u_post.u_fir.tree_q``                 -137.2
+npa_post_hilbert              ``u_post.u_hilbert.tree_q``             -117.0
+npa_sum_lane                  ``coef_q``                              -86.1
+npa_post_tcg                  ``u_post.u_tcg.gain_q``                 -25.9
+npa_post_norm (``u_norm``)    ``u_post.u_norm.recip_c_q``             -21.3
+npa_chan_lane                 ``gain_q``                              +34.8
 ============================  ======================================  ==========
 
-Most of the negative figures start at a coefficient, gain or reciprocal
-register that drives a multiplier's recoding logic through a net of 20 to 30
-loads, which the estimate counts as buffered. The output FIFO's tag register
+With the coefficient copies beside the multipliers, the FIR and Hilbert
+figures start inside the adder trees and no longer at the shadow registers.
+The others start at a register that drives a multiplier's recoding logic or a
+row of macros through a net of 20 to 64 loads, which the estimate counts as
+buffered. The output FIFO's tag register
 now feeds 64 macros instead of 32, and its unbuffered figure is the worst. The unbuffered figures follow the choices that
 synthesis made for area and move by up to 250 ps between runs.
 
@@ -196,13 +205,13 @@ Known issues
 ------------
 
 - The unbuffered slack is negative in the post filters, the aperture gain,
-  the interpolator and the output FIFO (table above). Layout has to buffer those
-  nets. We tried registered copies of the FIR and Hilbert coefficients and of
-  the TCG table at the head of ``npa_post``, which change nothing a test can
-  see because the coefficients change only at a commit. The whole-netlist
-  estimate then missed the clock by 36 ps at the 97% aim, from a copy into a
-  Hilbert product, and the layout of ``npa_post`` got worse (see
-  ``layout.rst``), so the RTL does not have them.
+  the TCG gain, the law memory address and the output FIFO (table above).
+  Layout has to buffer those nets. An earlier attempt registered the FIR and
+  Hilbert coefficients and the TCG table once, at the head of ``npa_post``,
+  and still fed whole multiplies from the copies. The estimate then missed by
+  36 ps from a copy into a Hilbert product. The copies now sit beside the
+  multipliers, one per multiplier pair, and each product is split in two
+  stages, which met the clock by the estimate (+78.8 ps).
 - The DC estimate update was the latest path before the 97% aim. Its shift
   select reaches all 64 lanes through a buffer tree of about
   250 ps. Each lane could register its own copy of the select from
