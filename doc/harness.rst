@@ -30,7 +30,8 @@ scenes skips the law fit. The fit takes most of a first run.
 
 ``scene-test`` also adds up the time-of-flight counts of all scenes and prints
 the population figure, the number of point reflectors within 1/8 sample out of
-all those measured. It fails when the figure is below 95%, unless
+all those measured, and beside it the figure of the exact delay-and-sum
+reference over the same reflectors. It fails when the figure is below 95%, unless
 ``dv/known_issues.tsv`` has a ``tof-target`` row for the build. Scenes that step
 the echo level print a second set of figures, one per level, summed over those
 scenes. ``make scene-test-nonorm`` runs the same scenes with the NORM bit of
@@ -195,11 +196,18 @@ Option                           Meaning
 
 The receive delay of channel i for record sample n is ::
 
-   d_i(n) = C - (|Q(n) - x_i| - r(n)) / λs
+   d_i(n) = C - (|Q(n) - x_i| - r(n)) / λs - ε
 
 where Q(n) is the point at range r(n) on the beam axis, x_i the element, λs the
 path per sample and C a common offset that keeps every delay of an active lane
-non-negative. Record sample n is formed from echoes that left the origin at
+non-negative. The block fires every element at a whole cycle, so the transmit
+wave reaches the focus late by ε, the mean of the rounding of the transmit
+delays weighted by what each element brings to the focus (z_f / R_i², with R_i
+the path from the element to the focus). Every echo of the law moves with it,
+and the receive delays take it out. A plane-wave law weights every element
+alike. Over angles of -70 to 70 degrees and foci of 8 to 60 mm at F-number 1,
+ε reaches 0.034 sample at 64 elements and 96 MSPS, and 0.10 sample at 16
+elements and 192 MSPS. Record sample n is formed from echoes that left the origin at
 S + n - C samples after the fire strobe, so r(n) follows from that time less the
 transmit time to the origin. A list of foci or F-numbers gives one law for each
 value, F-numbers varying fastest.
@@ -291,20 +299,52 @@ stream carries the beam itself (RF mode, decimation 1, reset FIR, unity TCG),
 the design's record samples take the place of the fixed-point beam, so the
 output rounding is included.
 
-Time of flight. The expected record position of a reflector is ::
+Time of flight. The expected record position of a reflector is its geometric
+round trip ::
 
-   n = t_tx + t_p + |Q - o| / λs + time_offset - S
+   n = t0 + (|Q - o_tx| + |Q - o_rx| - 2 a) / λs + time_offset - S
 
-in samples, where t_tx is the arrival of the transmit wave at the reflector,
-t_p the probe delay and o the origin of the receive law. t_tx is the mean over
-the firing elements of fire time plus path, taken from the ideal (unrounded)
-transmit delays and weighted by the amplitude that each element brings to the
-reflector. At the transmit focus every element arrives at once. The measured
-position is gate A's peak position divided by 16, with the fit-valid bit set.
-Only point reflectors count towards the 95% figure. A hole echoes from a patch
-of its surface that a point focal law does not model, so its lines are printed
-but not counted, and a back wall is printed against the normal-incidence round
-trip.
+in samples, where t0 is the transmit time of the transmit law from the fire
+strobe to its origin o_tx (probe delay included), o_rx the origin of the
+receive law, Q the reflector, a the radius of a side-drilled hole (0 for a
+point) and λs the path per sample. The measured position is gate A's peak
+position divided by 16, with the fit-valid bit set. Only point reflectors
+count towards the 95% figure. A hole echoes from a patch of its surface that a
+point focal law does not model, so its lines are printed but not counted, and a
+back wall is printed against the normal-incidence round trip.
+
+Beside every measured reflector ``npa_sim`` prints its time-of-flight budget,
+four errors against the same round trip, so that each step's share can be read
+off:
+
+=========== ====================================================================
+Column      Beam whose envelope peak is measured
+=========== ====================================================================
+``das``     exact delay-and-sum reference, described below
+``knots``   the same with the delays of the law's knot polynomials, unrounded
+``cubic``   the knot delays rounded to 1/16 sample, with the cubic Lagrange
+            interpolator on the element signals sampled at the sample rate
+``error``   the model's gate A, which equals the design's when records match
+=========== ====================================================================
+
+The exact delay-and-sum reference works in double precision and takes nothing
+from the model. It sums the scene's own element signals with noise and ADC
+quantization off, every element fired at the whole cycle of its transmit code
+as the block fires it. The receive delays of record sample n come from the
+geometry of the receive law alone (the point at range r(n) on its axis), and
+every lane is evaluated at its exact time from the continuous echo, which is a
+band-limited interpolation. The law's apodization, growing aperture and NORM bit
+weight the lanes. The analytic signal of the beam over a window of 256 samples
+(512 at 192 MSPS) is formed by the discrete Fourier transform, as
+``scipy.signal.hilbert`` forms it, and its magnitude is searched to 1/256 sample
+between samples through the same spectrum. This is the best time that a
+delay-and-sum beam of that law can give. ``npa_sim`` and ``scene-test`` report
+its figure over the same reflectors beside the design's, and a line whose
+reference itself misses 1/8 sample is marked. ``make das-test`` (part of
+``make test``) checks the reference on a point on the axis at the transmit
+focus, where it must agree with the round trip within 1/64 sample at 64
+elements and 96 MSPS and at 16 elements and 192 MSPS, and checks the peak
+search on envelopes of known peak within 1/256 sample.
 
 ``--dump DIR`` writes these files:
 
@@ -316,7 +356,9 @@ File             Contents
 ``gates.csv``    every gate of every result, decoded
 ``beams.csv``    fixed-point and double-precision beam, roll samples included
 ``rf_error.csv`` the RF error of every record
-``tof.csv``      expected and measured position of every reflector
+``tof.csv``      geometric round trip, measured position and the four budget
+                 errors of every reflector, with the verdicts of the design and
+                 of the reference
 ================ ==============================================================
 
 ``--model-only`` runs the scene through the model alone, with the trigger
@@ -365,96 +407,122 @@ Measured figures
 The records matched the model bit for bit in every scene that ran. These are the
 time-of-flight counts of ``make scene-test`` at the default build and at the
 16-channel corner (``NCH=16 NBEAM=1 CLK_PER_SAMPLE=2 ADC_W=14``), in point
-reflectors within 1/8 sample:
+reflectors within 1/8 sample of the geometric round trip, for the design and for
+the exact delay-and-sum reference over the same reflectors:
 
-=================== ============= =================
-Scene               Default build 16-channel corner
-=================== ============= =================
-``deep_record``     6 of 6        6 of 6
-``echo_levels``     5 of 6        6 of 6
-``point_grid``      8 of 8        8 of 8
-``sector_long_f1``  5 of 8        6 of 8
-``sector_long_f2``  7 of 8        8 of 8
-``sector_shear_f1`` 8 of 8        8 of 8
-``sector_shear_f2`` 8 of 8        8 of 8
-``weak_echo``       1 of 2        2 of 2
-All scenes          48 of 54, 89% 52 of 54, 96%
-=================== ============= =================
+=================== ================ ================ ================ ================
+Scene               Default, design  Default, ref.    Corner, design   Corner, ref.
+=================== ================ ================ ================ ================
+``deep_record``     6 of 6           6 of 6           6 of 6           6 of 6
+``echo_levels``     5 of 6           5 of 6           6 of 6           6 of 6
+``point_grid``      8 of 8           8 of 8           8 of 8           8 of 8
+``sector_long_f1``  6 of 8           7 of 8           6 of 8           6 of 8
+``sector_long_f2``  7 of 8           6 of 8           7 of 8           7 of 8
+``sector_shear_f1`` 8 of 8           8 of 8           8 of 8           8 of 8
+``sector_shear_f2`` 8 of 8           8 of 8           8 of 8           8 of 8
+``weak_echo``       2 of 2           2 of 2           2 of 2           2 of 2
+All scenes          50 of 54, 92.6%  50 of 54, 92.6%  51 of 54, 94.4%  51 of 54, 94.4%
+=================== ================ ================ ================ ================
 
-These points missed:
+Both builds miss the 95% target, and so does the reference at both. These
+points missed, with their budget in samples of the build (``das``, ``knots``,
+``cubic`` and the design's error, each against the geometric round trip):
 
-============= =================== ===== ====================================== ======
-Build         Scene               Point Position                               Error
-============= =================== ===== ====================================== ======
-default       ``sector_long_f1``  l1    0.30 mm beside the 0 degree axis, 8 mm -0.328
-default       ``sector_long_f1``  l2    -60 degree axis, 15 mm                 +0.161
-default       ``sector_long_f1``  l6    60 degree axis, 43 mm                  -0.153
-default       ``echo_levels``     e6    0.26 mm beside the -30 degree axis     -0.197
-default       ``weak_echo``       weak  10 degree axis, 22 mm, -46 dB          -0.132
-default       ``sector_long_f2``  m3    0.30 mm beside the 0 degree axis,      -0.133
-                                        23 mm
-16-channel    ``sector_long_f1``  l1    as above                               -0.200
-16-channel    ``sector_long_f1``  l2    as above                               -0.130
-============= =================== ===== ====================================== ======
+========= =================== ===== ===================================== ====== ====== ====== ======
+Build     Scene               Point Position                              das    knots  cubic  design
+========= =================== ===== ===================================== ====== ====== ====== ======
+default   ``sector_long_f1``  l1    0.30 mm beside the 0 degree axis,     +0.066 +0.007 -0.380 -0.450
+                                    8 mm
+default   ``sector_long_f1``  l6    60 degree axis, 43 mm                 -0.106 -0.172 -0.333 -0.153
+default   ``sector_long_f2``  m5    0.20 mm beside the 10 degree axis,    +0.140 +0.148 +0.176 +0.129
+                                    37 mm
+default   ``echo_levels``     e6    0.26 mm beside the -30 degree axis,   -0.434 -0.422 -0.391 -0.383
+                                    50 mm
+corner    ``sector_long_f1``  l1    as above                              -0.321 -0.274 -0.168 -0.285
+corner    ``sector_long_f1``  l2    -60 degree axis, 15 mm                -0.153 -0.188 -0.216 -0.255
+corner    ``sector_long_f2``  m1    60 degree axis, 9 mm                  +0.664 +0.664 +0.664 +0.141
+========= =================== ===== ===================================== ====== ====== ====== ======
 
-Errors are in samples of the build. The ``echo_levels`` figure per level, also
-from ``make scene-test``:
+At the default build the reference also misses l2 of ``sector_long_f1``
+(+0.192) and m1 of ``sector_long_f2`` (+0.318), which the design brings within
+1/8 sample (+0.099 and -0.014). Over the 54 points the RMS of each share was:
+
+=================================== ============= =================
+Share                               Default build 16-channel corner
+=================================== ============= =================
+exact delay-and-sum                 0.088         0.110
+knot fit (``knots`` - ``das``)      0.023         0.034
+1/16 delay and cubic (``cubic`` -   0.093         0.094
+``knots``)
+noise, echo processing and gate fit 0.096         0.115
+(design - ``cubic``)
+design against the round trip       0.093         0.064
+=================================== ============= =================
+
+The ``echo_levels`` figure per level, also from ``make scene-test``:
 
 ======== ============= =================
 Level    Default build 16-channel corner
 ======== ============= =================
 0 dB     5 of 6        6 of 6
 -10 dB   5 of 6        6 of 6
--20 dB   6 of 6        2 of 6
--30 dB   4 of 6        0 of 6
+-20 dB   3 of 6        2 of 6
+-30 dB   2 of 6        1 of 6
 -40 dB   2 of 6        0 of 6
 ======== ============= =================
 
-The corner has a quarter of the elements, and its figure falls off about 10 dB
-sooner. ``make scene-test-nonorm`` at the default build gave 28 of 46 (61%)
-over the scenes other than ``sector_long_f2``, which gave 5 of 8 with
-``--model-only``, so the aperture gain
-is what brings the sectors and ``point_grid`` within reach of the target.
+On 8 shared cores a first ``scene-test``, which fits every law, took 12 minutes
+at the default build and 8 minutes at the corner with three scenes at a time,
+besides verilating the design. The figures of ``make scene-test-nonorm`` were
+last measured against an earlier expected time (the amplitude-weighted centroid
+of the transmit arrivals) and have not been repeated.
 
-On 8 shared cores a first ``scene-test``, which fits every law, took about
-5 minutes of scenes at either build, besides verilating the design. With the
-law cache filled it took 76 seconds at the default build and 10 seconds at the
-corner.
+Time-of-flight budget
+---------------------
 
-Limits
-------
+We read the causes of the misses off the budget columns. Unless stated, the runs
+are those of ``make scene-test`` above.
 
-The time-of-flight figure depends on the scene as well as on the design, and
-the model shows the same values as the design when records match. We measured
-these effects in the model alone, with ``--model-only`` on copies of the scenes
-with noise off:
+* A point beside a steered axis carries a first-order delay-and-sum bias. Across
+  a symmetric aperture the rays to a point beside the axis are not symmetric
+  about a steered axis, so the odd path differences do not cancel. The
+  reference itself puts e6 (0.26 mm beside the -30 degree axis at 50 mm) 0.43
+  sample early and m5 (0.20 mm beside the 10 degree axis at 37 mm) 0.14 sample
+  late, and the design follows within 0.06 sample. No law of the block can
+  remove this, because the beam is focused on its axis.
+* On the 0 degree axis the same terms cancel, and the reference puts l1 of
+  ``sector_long_f1`` within 0.07 sample at the default build. The design is
+  0.45 sample early there, and the budget puts 0.39 of it in the 1/16-sample
+  delays with the cubic interpolator. With noise off (``--model-only`` on a copy
+  of the scene) the model gives -0.387 and the ``cubic`` column -0.380, so the
+  share is the block's delay resolution. At 8 mm the delays of the outer lanes
+  change fast, their rounding error changes from sample to sample, and the
+  envelope of a 12-sample-sigma echo is flat enough near its peak that this
+  moves it by tenths of a sample. The share changes sign with small changes of
+  the delays (+0.32 with the knots before the transmit-rounding correction), so
+  it behaves as noise, not as a bias that a law could take out.
+* At 60 degrees and short range the aperture grows across the echo while the
+  lanes arriving at the edge are weaker or stronger than the mean, which tilts
+  the normalized envelope. The reference puts l2 and m1 0.19 and 0.32 sample
+  late at the default build. Holding the lane weights at their value at the
+  echo (``--model-only``, a change of the reference that was not kept) gave
+  +0.013 and -0.018. At the corner, with 16 elements, the reference misses l2
+  and m1 by -0.15 and +0.66 sample and l1 by -0.32. Those three were not
+  analysed further, and the design's gate, with a fit span of 8, lands closer
+  on m1 (+0.14) than the reference's envelope peak.
+* The eight-knot fit adds 0.02 to 0.03 sample RMS. Its largest share, 0.07
+  sample, is at the 60 degree points l2 and l6.
+* The block fires at whole cycles. ``model/laws.py`` takes the aperture-weighted
+  mean of the transmit rounding out in the receive delays (see Focal laws), so
+  the ``knots`` column includes that correction and the ``das`` column does not.
+* Noise and ADC quantization move the fit on a weak echo, which the figures per
+  level show.
 
-* A point beside the beam axis carries a delay-and-sum bias, because the
-  elements on the two sides of the aperture see it with different directivity
-  and spreading, and under a short transmit focus it also lies on the flank of
-  the transmit beam. At F-number 1 a point 0.25 mm off the axis moves by about
-  0.14 sample at 10 degrees and 0.3 sample at 30 degrees (96 MSPS, 64
-  elements). Point l1 of ``sector_long_f1``, 0.3 mm off the 0 degree axis at
-  8 mm, is 0.33 sample early with noise off.
-* At 60 degrees the element directivity weights the two sides of the aperture
-  unequally, so the delay error left by the law fit is weighted unequally too.
-  Points l2 and l6 of ``sector_long_f1`` are 0.16 and 0.15 sample off with
-  noise off, and 0.10 and 0.09 with directivity off as well.
-* Eight quadratic segments leave an aperture-weighted delay error of up to
-  about 0.09 sample over the 2,036-sample records of the longitudinal sectors
-  at the default build. The fit spreads the error evenly along the record, so
-  it adds to the other effects at every depth.
-* A reflector away from the transmit focus receives element wavelets spread in
-  time, and the beam pulse is skewed. Each point therefore lies at a transmit
-  focus of its law.
-* Echoes of the other reflectors of a scene reach a steered law through its
-  side lobes, spread over many samples, and move a weak echo at 60 degrees by
-  up to 0.3 sample. The points of a scene lie 7 mm apart in range.
-* Near the surface the receive curvature of dynamic focusing changes within the
-  pulse and skews it.
-* Noise and ADC quantization move the fit on a weak echo. The -46 dB point of
-  ``weak_echo`` is within 1/8 sample with noise off.
-* At 192 MSPS the envelope of a 5 MHz echo is 29 samples wide, and a fit span
-  of 4 sees little curvature on it. With the reset span the 16-channel corner
-  measured 46 of 54, and with the span of 8 that the harness sets there, 52 of
-  54.
+Two changes were tried against the target. The correction of the transmit
+rounding is kept. A knot fit that weights the aperture-weighted error four times
+over the pulse at the transmit focus cut the knot share of l6 from -0.066 to
+-0.019 sample, but with ``--model-only`` it left the counts of both
+longitudinal sectors unchanged and moved other shares by as much, so it was not
+kept. A transmit aperture limited to the receive F-number at the focus was
+measured too (``--model-only``). It cut the reference's error on m5 to 0.065 but
+raised that on l1 to 0.235 sample, and it was not kept either.
