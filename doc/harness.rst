@@ -344,7 +344,10 @@ reference itself misses 1/8 sample is marked. ``make das-test`` (part of
 ``make test``) checks the reference on a point on the axis at the transmit
 focus, where it must agree with the round trip within 1/64 sample at 64
 elements and 96 MSPS and at 16 elements and 192 MSPS, and checks the peak
-search on envelopes of known peak within 1/256 sample.
+search on envelopes of known peak within 1/256 sample. The same beams then go
+to ``dv/scipy/npa_das_check.py``, where the envelope of
+``scipy.signal.hilbert``, interpolated by zero-padding its spectrum, must peak
+within 1/256 sample of the reference's.
 
 ``--dump DIR`` writes these files:
 

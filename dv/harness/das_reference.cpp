@@ -237,10 +237,16 @@ TofBudget DasReference::measure(const Reflector& reflector, const Law& tx, const
   return budget;
 }
 
+std::vector<double> DasReference::exact_beam(const Reflector& reflector, const Law& tx, const Law& rx,
+                                             int* first) const {
+  *first = static_cast<int>(std::lround(geometric(reflector, tx, rx))) - window_ / 2;
+  return beam(arrivals(tx), rx, Delays::kExact, *first, window_);
+}
+
 double DasReference::exact_error(const Reflector& reflector, const Law& tx, const Law& rx) const {
-  const double expected = geometric(reflector, tx, rx);
-  const int first = static_cast<int>(std::lround(expected)) - window_ / 2;
-  return envelope_peak(beam(arrivals(tx), rx, Delays::kExact, first, window_), first) - expected;
+  int first = 0;
+  const std::vector<double> exact = exact_beam(reflector, tx, rx, &first);
+  return envelope_peak(exact, first) - geometric(reflector, tx, rx);
 }
 
 }  // namespace npa_sim

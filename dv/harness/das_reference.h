@@ -29,6 +29,8 @@ class DasReference {
   double geometric(const Reflector& reflector, const Law& tx, const Law& rx) const;
   TofBudget measure(const Reflector& reflector, const Law& tx, const Law& rx) const;
   double exact_error(const Reflector& reflector, const Law& tx, const Law& rx) const;
+  // The exact beam over the reference's window, which starts at record sample *first.
+  std::vector<double> exact_beam(const Reflector& reflector, const Law& tx, const Law& rx, int* first) const;
 
   // Envelope peak of a beam over record samples first .. first + size - 1, found to
   // 1/256 sample on the analytic signal of the discrete Fourier transform.

@@ -23,6 +23,7 @@ constexpr double kPeakLimit = 1.0 / 256.0;
 constexpr int kTTx = 2;
 
 int failures = 0;
+FILE* beams = nullptr;  // exact beams for the SciPy check
 
 void expect(bool good, const std::string& text) {
   std::printf("%s: %s\n", good ? "PASS" : "FAIL", text.c_str());
@@ -87,6 +88,13 @@ void check_on_focus(int elements, int cps, double focus) {
 
   const DasReference reference(synth, table, 100, 63);
   const double error = reference.exact_error(point, law, law);
+  if (beams) {
+    int first = 0;
+    const std::vector<double> beam = reference.exact_beam(point, law, law, &first);
+    std::fprintf(beams, "%d %d %.6f %d", elements, cps, DasReference::envelope_peak(beam, first), first);
+    for (double value : beam) std::fprintf(beams, " %.12e", value);
+    std::fprintf(beams, "\n");
+  }
   char text[200];
   std::snprintf(text, sizeof text,
                 "%d elements at CLK_PER_SAMPLE %d, point on the axis at the %.0f mm focus: error %+.4f sample, "
@@ -97,11 +105,22 @@ void check_on_focus(int elements, int cps, double focus) {
 
 }  // namespace
 
-int main() {
+int main(int argc, char** argv) {
+  if (argc == 3 && std::string(argv[1]) == "--beams") {
+    beams = std::fopen(argv[2], "w");
+    if (!beams) {
+      std::printf("FAIL: cannot write %s\n", argv[2]);
+      return 1;
+    }
+  } else if (argc != 1) {
+    std::printf("usage: das_test [--beams FILE]\n");
+    return 2;
+  }
   check_peak_finder();
   check_on_focus(64, 4, 20.0);
   check_on_focus(64, 4, 8.0);
   check_on_focus(16, 2, 15.0);
+  if (beams) std::fclose(beams);
   std::printf("%d failed\n", failures);
   return failures == 0 ? 0 : 1;
 }

@@ -53,8 +53,10 @@ $(DAS_TEST_BIN): $(DAS_TEST_SRCS) $(HARNESS_HDRS)
 	@mkdir -p $(@D)
 	g++ -std=c++17 -O2 -Wall -Wextra -o $@ $(DAS_TEST_SRCS)
 
+# The exact beams also go to SciPy, whose Hilbert envelope must find the same peaks.
 das-test: $(DAS_TEST_BIN)
-	$(DAS_TEST_BIN)
+	$(DAS_TEST_BIN) --beams $(BUILD_DIR)/das_beams.txt
+	python3 $(HARNESS_ROOT)/dv/scipy/npa_das_check.py $(BUILD_DIR)/das_beams.txt
 
 npa-sim: $(HARNESS_BIN)
 ifeq ($(CONFIG),$(HARNESS_DEFAULT))
