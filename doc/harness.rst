@@ -509,10 +509,16 @@ are those of ``make scene-test`` above.
   the normalized envelope. The reference puts l2 and m1 0.19 and 0.32 sample
   late at the default build. Holding the lane weights at their value at the
   echo (``--model-only``, a change of the reference that was not kept) gave
-  +0.013 and -0.018. At the corner, with 16 elements, the reference misses l2
-  and m1 by -0.15 and +0.66 sample and l1 by -0.32. Those three were not
-  analysed further, and the design's gate, with a fit span of 8, lands closer
-  on m1 (+0.14) than the reference's envelope peak.
+  +0.013 and -0.018. At the corner, with 16 elements, the same holds for m1
+  (+0.66, and +0.004 with the weights held), and the design's gate, with a fit
+  span of 8, lands closer (+0.14) than the reference's envelope peak.
+* At the corner the element directivity moves l2 on the -60 degree axis. The
+  reference gives -0.15 sample, and -0.04 on a copy of the scene with
+  directivity off (``--model-only``, noise off). On l1, 0.30 mm beside the 0
+  degree axis at 8 mm, the reference gives -0.32 sample at the corner, -0.20
+  with the weights held, -0.24 with directivity off and -0.15 with both, so
+  the growing aperture, the directivity and the off-axis position each take a
+  share there.
 * The eight-knot fit adds 0.02 to 0.03 sample RMS. Its largest share, 0.07
   sample, is at the 60 degree points l2 and l6.
 * The block fires at whole cycles. ``model/laws.py`` takes the aperture-weighted
