@@ -660,7 +660,7 @@ tables                     cycle h + 2 and stored before ``BVALID`` rises;
                            bank or table into use
 ========================== =================================================
 
-A law memory or sequence table read whose AR handshake completes in cycle a is
+A law memory or sequence table read that starts in cycle a is
 checked against the configuration active in cycle a + 2, one cycle later than a
 register read. Such an access, read or write, is served from cycle a + 2 or
 h + 2 until its response is presented (``RVALID`` or ``BVALID`` high).
@@ -668,15 +668,15 @@ h + 2 until its response is presented (``RVALID`` or ``BVALID`` high).
 Status events
 ~~~~~~~~~~~~~
 
-An event that counts in cycle e is returned by a read whose AR handshake
-completes in cycle e or later. It survives a W1C or RC write with h = e - 1 and
+An event that counts in cycle e is returned by a read that starts in cycle e or
+later. It survives a W1C or RC write with h = e - 1 and
 is cleared by one with h >= e. In the table, t_s is the cycle of the strobe from
 which record sample n of a shot is formed (W = F + S + n + D_MIN, with n from -R
 to L + R - 1), b is the beam, and t, t_F and c are as in `Time base`_ and above.
 Sample n of beam b reaches the output stage of the record stream in cycle
 t_s + b + 1 + T_OUT, with
 
-   T_OUT = 70 + ceil(log2 ``NCH``) + log2 N_H      (80 at the default build)
+   T_OUT = 72 + ceil(log2 ``NCH``) + log2 N_H      (82 at the default build)
 
 A data beat is written to the output FIFO, or dropped, in the output stage
 cycle of sample r + R - 1, where r = min(4D (j + 1), L) - 1 is the last record

@@ -245,7 +245,7 @@
     endtask
 
     function int ev_t_out();
-      return 70 + $clog2(nch) + $clog2(hilbert_count);
+      return 72 + $clog2(nch) + $clog2(hilbert_count);
     endfunction
 
     // EARLY STROBE
