@@ -308,6 +308,6 @@ cycles to prepare the fit and crossing operands, seven steps of the
 shift-subtract dividers, a final cycle and eight beats into the gate FIFO. The
 worst case is the last beam of a shot at ``NBEAM`` = ``CPS`` = 8 with k = 8,
 whose result is posted 171 cycles after its last record sample reaches the
-gates. At the default build ``t_gate_latency`` measures 164 cycles from the
+gates. At the default build ``t_gate_latency`` measures 166 cycles from the
 strobe of chain input L + R - 1, which includes the pipeline ahead of the
 gates. The specification's bound is 256 cycles.

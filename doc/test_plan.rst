@@ -156,7 +156,7 @@ strobe of chain input L + 45 that the last record sample needs, so the sample
 reaches the gates after the reference. The measured figure is therefore an
 upper bound on the latency that the specification limits. The worst figure is
 printed. At fit span 8, which keeps the most samples behind the last one, the
-worst figure is 164 cycles at the default build.
+worst figure is 166 cycles at the default build.
 
 The echo tests build their own echoes on the ADC: Gaussian bursts, linear
 chirps, triangles and trapezoids, placed on every channel at the law's own
