@@ -100,8 +100,8 @@ module npa_tfm_accum
     if (take) begin
       held_tag_q[slot_q] <= tag_i;
       if (slot_q != LastSlot) begin
-        held_i_q[slot_q[SlotW-1:0]] <= $signed(in_i_i);
-        held_q_q[slot_q[SlotW-1:0]] <= $signed(in_q_i);
+        held_i_q[slot_q] <= $signed(in_i_i);
+        held_q_q[slot_q] <= $signed(in_q_i);
       end
     end
   end

@@ -203,7 +203,7 @@ module npa_tfm_out
 
   always_ff @(posedge clk_i) begin
     if (pixel_valid_q && slot_q != LastSlot) begin
-      held_q[slot_q[SlotW-1:0]] <= pixel_q;
+      held_q[slot_q] <= pixel_q;
     end
     if (pixel_valid_q && slot_q == '0) begin
       beat_user_q             <= '0;

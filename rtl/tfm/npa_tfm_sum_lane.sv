@@ -3,13 +3,15 @@
 
 module npa_tfm_sum_lane
   import npa_tfm_pkg::*;
-(
+#(
+    localparam int unsigned WindowWords = 4
+) (
     input logic clk_i,
     input logic rst_ni,
 
     input  logic [PhaseW-1:0]            phase_i,
     input  logic                         active_i,
-    input  logic [RowSamples-1:0][SampleW-1:0] window_i,  // I_k, Q_k, I_k+1, Q_k+1
+    input  logic [WindowWords-1:0][SampleW-1:0] window_i,  // I_k, Q_k, I_k+1, Q_k+1
     input  logic [WeightW-1:0]           weight_i,
     output logic [LaneW-1:0]             term_i_o,
     output logic [LaneW-1:0]             term_q_o
@@ -28,7 +30,7 @@ module npa_tfm_sum_lane
 
   // INPUT REGISTERS
   logic        [           PhaseW-1:0]              phase_q;
-  logic        [RowSamples-1:0][SampleW-1:0]        window_q;
+  logic        [WindowWords-1:0][SampleW-1:0]       window_q;
   logic        [WeightDelay-1:0][WeightW-1:0]       weight_q;
   logic        [      ActiveDelay-1:0]              active_q;
 
