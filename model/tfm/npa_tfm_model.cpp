@@ -585,15 +585,16 @@ BeatCheck Model::check_beat(const Beat& seen, Beat* expected, std::string* reaso
     const bool more = stream_position_ < frame.beats.size();
     if (!frame.cut) {
       if (!frame.complete) break;
+      // A wrong beat still takes its place, so the beats after it stay aligned.
       *expected = frame.beats[stream_position_];
-      if (!same_beat(seen, *expected)) {
+      const bool match = same_beat(seen, *expected);
+      if (!match) {
         std::ostringstream text;
         text << "frame " << frame.number << " beat " << stream_position_;
         *reason = text.str();
-        return BeatCheck::kMismatch;
       }
       if (++stream_position_ == frame.beats.size()) resolve_front(false);
-      return BeatCheck::kMatch;
+      return match ? BeatCheck::kMatch : BeatCheck::kMismatch;
     }
 
     // A cut frame shows a prefix of its beats, then a closing beat, or nothing.
