@@ -175,6 +175,7 @@ package npa_tfm_tb_env_pkg;
     longint stall_from;
     longint stall_until;
     longint beats_seen;
+    longint beats_lit;
     longint frames_seen;
     longint closing_seen;
     longint last_beat_cycle;
@@ -392,6 +393,7 @@ package npa_tfm_tb_env_pkg;
                                         expected_last, frame, beat);
       beats_seen++;
       beats_in_frame++;
+      if (vif.img_tdata != '0) beats_lit++;
       last_beat_cycle = cycle;
       if (result != 0) begin
         fail($sformatf({"image beat %0d of frame %0d (%0d beats into it): expected tdata %h tuser %h ",
@@ -853,6 +855,8 @@ package npa_tfm_tb_env_pkg;
       if (npa_tfm_model_beats_outstanding(model) != 0) begin
         fail($sformatf("%0d predicted beats never left", npa_tfm_model_beats_outstanding(model)));
       end
+      $display("%s: %0d beats checked, %0d with a nonzero pixel, %0d frames, %0d closing beats, %0d fires",
+               test_name, beats_seen, beats_lit, frames_seen, closing_seen, fires);
       if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
       else $display("FAIL %s seed %0d, %0d failures", test_name, seed, errors);
       npa_tfm_model_free(model);
