@@ -484,8 +484,11 @@ because the active copies drive every lane in parallel. At the default build
 the four tables hold 2 x (64 x 36 + 256) flops. The read path is an ``NCH``-way
 multiplexer on the shadow, selected by the held address.
 
-Events are single-cycle pulses from the units. Counters saturate at 2^32 - 1.
-A clearing write and an event in the same cycle resolve in favour of the event.
+Events are single-cycle pulses from the units, and ``npa_tfm_regs_events``
+holds the error bits, the interrupt causes, the sticky overrange bits and the
+counters that they set. The register file hands it one clear vector per
+register. Counters saturate at 2^32 - 1. A clearing write and an event in the
+same cycle resolve in favour of the event.
 
 Sequencer
 ---------
