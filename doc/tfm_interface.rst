@@ -416,7 +416,8 @@ has been taken, and ARREADY is high while neither AW nor W of a write has been
 taken. All three are low from the cycle in which a transaction is served until
 its B or R handshake. When the later handshake of a write and the AR handshake
 complete in the same cycle, the write is served first and the read is served in
-the cycle after the write's B handshake.
+the cycle after the write's B handshake, a cycle in which AWREADY and WREADY
+stay low.
 
 Let h be the cycle in which the later of the AW and W handshakes completes. The
 write is served in cycle h + 1. It changes the register at the end of cycle
