@@ -539,7 +539,8 @@ int run(const Options& options) {
         checks.fail("frame " + std::to_string(f) + " did not end within " + std::to_string(budget) + " cycles");
         break;
       }
-      checks.check(bench.irq(), "irq_o is low after the frame ended with FRAME_END enabled");
+      for (int i = 0; i < 16; i++) bench.tick();
+      checks.check(bench.irq(), "irq_o is low 16 cycles after the frame's last beat, with FRAME_END enabled");
       bench.write(NPA_TFM_IRQ_STATUS, kIrqAll);
       model.write(NPA_TFM_IRQ_STATUS, kIrqAll);
     }

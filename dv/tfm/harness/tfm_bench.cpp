@@ -80,6 +80,7 @@ RtlBench::RtlBench(const Build& build, uint64_t seed, double ready, npa_sim::Ech
       fire_high_(build.nch, 0) {
   context_->randReset(2);
   context_->randSeed(int(seed & 0x7FFFFFFF));
+  context_->fatalOnError(false);
   top_.reset(new Vnpa_tfm_top(context_.get()));
   top_->clk_i = 0;
   top_->rst_ni = 1;
@@ -103,10 +104,29 @@ void RtlBench::fault(const std::string& message) {
 }
 
 // RESET
-// While the internal reset holds, no port may offer or accept a transfer.
+// Power comes up with the reset released for two cycles of random state, with
+// the design's assertions off. Verilator acts on the first fall of rst_ni only
+// once the model has been clocked, so a reset held from the first evaluation
+// would reach the flops only at the first clock edge. While the internal reset
+// holds, no port may offer or accept a transfer.
 void RtlBench::reset() {
+  context_->assertOn(false);
+  for (int i = 0; i < 2; i++) {
+    context_->time(2 * cycle_);
+    top_->clk_i = 0;
+    top_->eval();
+    context_->time(2 * cycle_ + 1);
+    top_->clk_i = 1;
+    top_->eval();
+    cycle_++;
+  }
+  context_->time(2 * cycle_);
+  top_->clk_i = 0;
+  top_->eval();
+  context_->assertOn(true);
   top_->rst_ni = 0;
   for (int i = 0; i < 8; i++) {
+    context_->time(2 * cycle_);
     top_->clk_i = 0;
     top_->eval();
     if (top_->P_AWREADY || top_->P_WREADY || top_->P_ARREADY || top_->P_BVALID || top_->P_RVALID ||
@@ -116,10 +136,13 @@ void RtlBench::reset() {
     for (int ch = 0; ch < build_.nch; ch++) {
       if (get_bit(top_->fire_o, ch)) fault("fire_o is high while reset is asserted");
     }
+    context_->time(2 * cycle_ + 1);
     top_->clk_i = 1;
     top_->eval();
+    stopped();
     cycle_++;
   }
+  context_->time(2 * cycle_);
   top_->clk_i = 0;
   top_->rst_ni = 1;
   top_->eval();
@@ -206,9 +229,19 @@ void RtlBench::drive() {
   top_->P_TREADY = ready_now_;
 }
 
+// An assertion or $stop of the design ends the run.
+void RtlBench::stopped() {
+  if (!context_->gotFinish()) return;
+  fault("the design stopped, on a failed assertion or $stop");
+  throw std::runtime_error(faults_.back());
+}
+
+// Time advances by one unit a half cycle, so that assertions sample each edge apart.
 void RtlBench::tick() {
+  context_->time(2 * cycle_);
   top_->clk_i = 0;
   top_->eval();
+  stopped();
   observe();
   drive();
   top_->eval();
@@ -259,8 +292,10 @@ void RtlBench::tick() {
     held_beat_ = beat;
   }
 
+  context_->time(2 * cycle_ + 1);
   top_->clk_i = 1;
   top_->eval();
+  stopped();
   cycle_++;
 }
 

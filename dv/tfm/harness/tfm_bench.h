@@ -68,6 +68,7 @@ class RtlBench {
 
  private:
   void fault(const std::string& message);
+  void stopped();
   void observe();
   void drive();
   bool axi_busy_wait(uint64_t budget);
