@@ -127,15 +127,20 @@ A run goes through these steps.
    harness sets ``SHOT_PERIOD`` to T_SETUP + CPS + (S + L - 1 + H) CPS +
    NZ T_ROW + 4096, which is longer than any shot while the pipeline constants
    are open.
-#. Reset, then the ports are checked to be quiet while the reset is asserted.
-   Strobes start every CPS cycles and run to the end.
+#. Two clock cycles run from the random initial state with the reset released
+   and the design's assertions off. Verilator acts on the first fall of
+   ``rst_ni`` only once the model has been clocked, so these cycles stand in
+   for power-up. The reset is then held for eight cycles with the assertions
+   on, and every port must be quiet from the first of them. Strobes start two
+   cycles after the release and run to the end.
 #. ID and PARAM0 are read and checked against the build.
 #. CTRL, IRQ_ENABLE, every shadowed setting, the receive and transmit weights
    and the gain trims (0x4000) are written, then CMD.COMMIT. ERR.COMMIT_REFUSED
    must stay clear. The model gets the same writes in the same order.
+#. IRQ_STATUS is cleared, and ``irq_o`` must fall.
 #. For each frame, CMD.ARM is written and the clock runs until the frame's
    last beat is taken, within a budget of four shot periods a transmit.
-   IRQ must be high afterwards, and IRQ_STATUS is cleared.
+   ``irq_o`` must be high 16 cycles later, and IRQ_STATUS is cleared.
 #. The clock runs four more shot periods, at most 100,000 cycles, and no beat
    may leave.
 
@@ -151,7 +156,8 @@ first, ROW_START on the first of every row, TRUNCATED clear, and OVERRANGE on
 the last exactly when a channel had its overrange bit set within a capture
 window of the frame. The design's beats are compared with the model's in order,
 with data, TUSER and TLAST. The first ten differences are printed with their
-frame, row and column.
+frame, row and column. A failed assertion of the design ends the run as a
+failure. Simulation time advances by one unit each half cycle.
 
 The run writes ``fmc.i16`` (every strobe of every channel), ``run.json`` (the
 fires, weights, reflectors and the grid script's output) and the frames as
@@ -237,17 +243,22 @@ references.
 Results
 -------
 
-The table gives the figures of ``make tfm-scene-model BLOCK=tfm`` (the model
-alone). The model's frames matched the fixed-point reference pixel for pixel in
-every scene, and every stream and frame check passed.
+With the design in the loop, ``make test BLOCK=tfm`` (target
+``tfm-scene-test``) gives the figures below. Every frame of the design matched
+the model beat for beat and the fixed-point reference pixel for pixel, and every
+fire, stream and frame check passed.
 
 ============================== ============== ================ ============
 Build                          Image error    SciPy reference  Location
 ============================== ============== ================ ============
-default (NCH 64, CPS 4)        91.6 dB worst  76.3 dB worst    65 of 66
-NCH 16, CPS 2, ADC_W 14,       93.0 dB worst  76.4 dB worst    18 of 18
+default (NCH 64, CPS 4)        91.7 dB worst  76.4 dB worst    65 of 66
+NCH 16, CPS 2, ADC_W 14,       93.0 dB worst  76.5 dB worst    18 of 18
 ASCAN_DEPTH 512, NPIX_MAX 4096
 ============================== ============== ================ ============
+
+``make tfm-scene-model BLOCK=tfm`` gives the same figures from the model alone,
+to within 0.2 dB, because the echo synthesis sees the design's fire strobes in
+one run and the harness's schedule in the other.
 
 The missed point is s4 of ``tfm_long_side`` at (39.9, 38.0) mm, 21 mm beside
 the array, whose largest pixel is one column nearer the array and one row
@@ -258,6 +269,6 @@ other scenes are at 104 to 107 dB, far above the target, because the output step
 (4 to 64 image units, at an ``OUT_SHIFT`` of 2 to 6) is much coarser than the
 rounding inside the sum.
 
-The figures of the design in the loop (``make test BLOCK=tfm``, target
-``tfm-scene-test``) are not yet measured, because ``npa_tfm_top`` was not in
-the tree when this note was written.
+At the default build the eight scenes take about six minutes with four jobs,
+the longest scene close to three minutes. The Verilator build of the design
+takes about three minutes more.
