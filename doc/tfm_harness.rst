@@ -113,10 +113,14 @@ Key                Meaning
 ``tfm.rx_weight``  ``flat`` (1023) or ``hann``
 ``tfm.tx_weight``  ``flat`` or ``hann``
 ``tfm.frames``     frames in the run, each armed after the last one ended
+``tfm.stall``      cycles that ``m_img_tready_i`` is held low from the first
+                   beat offered in each frame
 ================== ==============================================================
 
 The first ``ready`` value is the chance that ``m_img_tready_i`` is high in a
-cycle.
+cycle. A stall longer than the output FIFO takes to fill makes the engine pause
+pixel issue during the last transmit, and the timer's triggers in that time are
+overruns. The harness prints the longest time an offered beat waited.
 
 Operation
 ---------
@@ -224,7 +228,8 @@ tfm_shear_side      3,240  64       64 x 64 1   2:16:4   1350,     12     24 to 
                                                          2048             beside (x to 39 mm)
 tfm_holes_wall      5,900  64       64 x 64 1   0:16:4   0, 1280   0      three holes at 10 to 22 mm,
                                                                           back wall at 30 mm, Hann
-                                                                          weights
+                                                                          weights, stream stalled
+                                                                          40,000 cycles
 tfm_corner_long     5,900  16       32 x 16 1   0:8:2    480, 512  6      8.5 to 12.5 mm, under
 tfm_corner_shear    3,240  16       32 x 32 1   1:8:2    680, 512  6      6 to 8.5 mm, under
 tfm_corner_dc       5,900  16       32 x 16 1   0:8:2    480, 512  6      9 to 13.5 mm, under, ADC

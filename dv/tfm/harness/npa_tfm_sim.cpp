@@ -146,6 +146,7 @@ struct Frame {
   int tx_stride = 1;
   int frames = 1;
   double ready = 1.0;
+  uint64_t stall = 0;
   std::vector<uint32_t> rx_weight;
   std::vector<uint32_t> tx_weight;
 };
@@ -168,7 +169,7 @@ Frame frame_settings(const Scene& scene, const Build& build, const EchoSynth& sy
       {"m", "--m="},         {"fnumber", "--fnumber="}, {"tx", "--tx="},      {"start", "--start="},
       {"length", "--length="}, {"out_shift", "--out-shift="}, {"dc_shift", "--dc-shift="},
       {"fire_width", "--fire-width="}};
-  static const std::set<std::string> own = {"t0", "frames", "rx_weight", "tx_weight"};
+  static const std::set<std::string> own = {"t0", "frames", "rx_weight", "tx_weight", "stall"};
 
   std::ostringstream command;
   command << quote(options.python) << " " << quote(root + "/model/tfm_grid.py") << " --json"
@@ -223,6 +224,7 @@ Frame frame_settings(const Scene& scene, const Build& build, const EchoSynth& sy
   frame.frames = scene.tfm.count("frames") ? std::stoi(scene.tfm.at("frames")) : 1;
   if (frame.frames < 1) throw std::runtime_error("tfm.frames must be at least 1");
   frame.ready = scene.ready_record;
+  frame.stall = scene.tfm.count("stall") ? std::stoull(scene.tfm.at("stall")) : 0;
   frame.rx_weight = weights(scene.tfm.count("rx_weight") ? scene.tfm.at("rx_weight") : "flat", build.nch,
                             synth.elements());
   frame.tx_weight = weights(scene.tfm.count("tx_weight") ? scene.tfm.at("tx_weight") : "flat", build.nch,
@@ -498,6 +500,7 @@ int run(const Options& options) {
   } else {
     RtlBench bench(build, scene.seed, frame.ready, &synth, &recorder);
     bench.set_fire_width(int(frame.registers.at("FIRE_WIDTH")));
+    bench.set_stall(frame.stall);
     bench.reset();
     bench.start_strobes();
     checks.check(bench.read(NPA_TFM_ID) == NPA_TFM_ID_VALUE, "ID does not read 0x4E505401");
@@ -526,7 +529,7 @@ int run(const Options& options) {
     for (int i = 0; i < 4; i++) bench.tick();
     checks.check(!bench.irq(), "irq_o stays high after IRQ_STATUS was cleared");
 
-    const uint64_t budget = uint64_t(frame.tx_count) * shot_period * 4 + 200000;
+    const uint64_t budget = uint64_t(frame.tx_count) * shot_period * 4 + frame.stall + 200000;
     for (int f = 0; f < frame.frames; f++) {
       bench.write(NPA_TFM_CMD, NPA_TFM_CMD_ARM);
       model.write(NPA_TFM_CMD, NPA_TFM_CMD_ARM);
@@ -550,6 +553,7 @@ int run(const Options& options) {
     checks.check(bench.beats().size() == settled, "beats left the stream after the last frame");
     while (model.pop(&beat)) model_beats.push_back(beat);
     design_beats = bench.beats();
+    std::cout << "Longest wait of an offered beat: " << bench.longest_wait() << " cycles\n";
     for (const std::string& fault : bench.faults()) checks.fail(fault);
     if (bench.faults().empty()) checks.pass();
   }

@@ -1,5 +1,6 @@
 #include "tfm_bench.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <stdexcept>
@@ -225,7 +226,15 @@ void RtlBench::drive() {
   top_->P_RREADY = axi_ == Axi::kData;
 
   // image sink
+  if (top_->P_TVALID && !frame_open_) {
+    frame_open_ = true;
+    stall_left_ = stall_cycles_;
+  }
   ready_now_ = random_.uniform() < ready_;
+  if (stall_left_ > 0) {
+    ready_now_ = false;
+    stall_left_--;
+  }
   top_->P_TREADY = ready_now_;
 }
 
@@ -283,9 +292,16 @@ void RtlBench::tick() {
   if (held_ && valid && (beat.data != held_beat_.data || beat.user != held_beat_.user || beat.last != held_beat_.last)) {
     fault("m_img beat changed before it was taken");
   }
+  if (valid && !ready_now_) {
+    wait_++;
+    longest_wait_ = std::max(longest_wait_, wait_);
+  } else {
+    wait_ = 0;
+  }
   if (valid && ready_now_) {
     beats_.push_back(beat);
     frames_ended_ += beat.last;
+    if (beat.last) frame_open_ = false;
     held_ = false;
   } else {
     held_ = valid;

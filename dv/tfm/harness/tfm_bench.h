@@ -58,11 +58,13 @@ class RtlBench {
   void start_strobes();
   void tick();
   void set_fire_width(int cycles) { fire_width_ = cycles < 1 ? 1 : cycles; }
+  void set_stall(uint64_t cycles) { stall_cycles_ = cycles; }
 
   uint64_t cycle() const { return cycle_; }
   bool irq() const { return irq_; }
   const std::vector<Beat>& beats() const { return beats_; }
   uint64_t frames_ended() const { return frames_ended_; }
+  uint64_t longest_wait() const { return longest_wait_; }
   const std::vector<Fire>& fires() const { return fires_; }
   const std::vector<std::string>& faults() const { return faults_; }
 
@@ -110,6 +112,11 @@ class RtlBench {
   Beat held_beat_;
   std::vector<Beat> beats_;
   uint64_t frames_ended_ = 0;
+  uint64_t stall_cycles_ = 0;  // tready held low from the first offered beat of each frame
+  uint64_t stall_left_ = 0;
+  bool frame_open_ = false;
+  uint64_t wait_ = 0;  // cycles the offered beat has waited
+  uint64_t longest_wait_ = 0;
 
   std::vector<std::string> faults_;
 };
