@@ -274,6 +274,6 @@ other scenes are at 104 to 107 dB, far above the target, because the output step
 (4 to 64 image units, at an ``OUT_SHIFT`` of 2 to 6) is much coarser than the
 rounding inside the sum.
 
-At the default build the eight scenes take about six minutes with four jobs,
-the longest scene close to three minutes. The Verilator build of the design
-takes about three minutes more.
+At the default build the eight scenes take about three minutes with four jobs
+on a quiet machine, the longest scene under two minutes. The Verilator build of
+the design takes about three minutes more.
