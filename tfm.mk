@@ -33,6 +33,7 @@ include dv/tfm/unit/dgen/dgen.mk
 include dv/tfm/tb/tb.mk
 include dv/tfm/harness/harness.mk
 include formal/tfm/formal.mk
+include dv/coverage/tfm_coverage.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 

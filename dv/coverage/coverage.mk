@@ -9,11 +9,19 @@ COV_VL_BIN     := $(COV_VL_DIR)/V$(TB_TOP)
 COV_VL_FLAGS   := $(TB_VL_FLAGS) --coverage-line --coverage-user \
                   --output-split 3000 --output-split-cfuncs 500
 COV_RUN        := $(COV_BUILD)/run
-COV_RESULTS     = $(addprefix $(COV_RUN)/,$(addsuffix .result,$(TB_TESTS)))
+COV_RESULTS     = $(addprefix $(COV_RUN)/,$(addsuffix .result,$(COV_TESTS)))
 COV_MERGED     := $(COV_BUILD)/merged.dat
-COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_EXCLUSIONS ?= dv/coverage/exclusions.txt
 COV_SUMMARIZE  := dv/coverage/summarize.py
 COV_MINIMUM    := 90
+
+# The TFM engine's make include sets these to its own testbench's names first.
+COV_C_SOURCES   ?= $(TB_MODEL_SOURCES)
+COV_C_HEADERS   ?= $(TB_MODEL_HEADERS)
+COV_RTL_SOURCES ?= $(TB_RTL_SOURCES)
+COV_CFLAGS      ?= -I$(CURDIR)/model -std=c++17
+COV_JOBS        ?= $(NPROC)
+COV_TESTS       ?= $(TB_TESTS)
 
 .PHONY: coverage coverage-build coverage-always
 
@@ -22,13 +30,13 @@ coverage-always:
 # A failed build stops the target, unlike the test build, because no figure can
 # follow it. The stamp is taken before the sources are read, so that the summary
 # can refuse sources that changed under a build.
-$(COV_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(TB_MODEL_SOURCES) $(TB_MODEL_HEADERS) \
-               $(TB_RTL_SOURCES) dv/coverage/coverage.mk
+$(COV_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(COV_C_SOURCES) $(COV_C_HEADERS) \
+               $(COV_RTL_SOURCES) dv/coverage/coverage.mk
 	@mkdir -p $(COV_VL_DIR)
 	@rm -f $@
 	@touch $(COV_VL_DIR)/build.stamp
-	@verilator $(COV_VL_FLAGS) --top-module $(TB_TOP) $(TOP_PARAMS) -f $(TB_F) $(TB_MODEL_SOURCES) \
-	  -CFLAGS "-I$(CURDIR)/model -std=c++17" -Mdir $(COV_VL_DIR) -j $(NPROC) -o V$(TB_TOP) \
+	@verilator $(COV_VL_FLAGS) --top-module $(TB_TOP) $(TOP_PARAMS) -f $(TB_F) $(COV_C_SOURCES) \
+	  -CFLAGS "$(COV_CFLAGS)" -Mdir $(COV_VL_DIR) -j $(COV_JOBS) -o V$(TB_TOP) \
 	  > $(COV_VL_DIR)/build.log 2>&1 || { tail -n 30 $(COV_VL_DIR)/build.log; rm -f $@; exit 1; }
 
 coverage-build: $(COV_VL_BIN)
@@ -57,6 +65,6 @@ coverage: $(COV_RESULTS)
 	  --annotate-min 1 $(COV_MERGED) > $(COV_BUILD)/annotate.log 2>&1 \
 	  || { cat $(COV_BUILD)/annotate.log; exit 1; }
 	@python3 $(COV_SUMMARIZE) --data $(COV_MERGED) --exclusions $(COV_EXCLUSIONS) \
-	  --files $(TB_RTL_SOURCES) --results $(COV_RESULTS) --minimum $(COV_MINIMUM) \
+	  --files $(COV_RTL_SOURCES) --results $(COV_RESULTS) --minimum $(COV_MINIMUM) \
 	  --built $(COV_VL_DIR)/build.stamp --output $(COV_BUILD)/summary.txt
 	@echo "annotated sources in $(COV_BUILD)/annotated"
