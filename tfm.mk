@@ -34,6 +34,7 @@ include dv/tfm/tb/tb.mk
 include dv/tfm/harness/harness.mk
 include formal/tfm/formal.mk
 include dv/coverage/tfm_coverage.mk
+include dv/mutants/tfm_mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 

@@ -19,6 +19,8 @@ else
   config_dir=n16_b2_c2_a14_d1024_l256
 fi
 jobs="${MUTANT_JOBS:-$(nproc)}"
+# Units whose rows run, by file name (npa_tfm_regs for rtl/tfm/npa_tfm_regs*.sv); all when empty.
+units="${MUTANT_UNITS:-}"
 limit="${MUTANT_TIME_LIMIT:-900}"
 
 mkdir -p "$out"
@@ -82,9 +84,19 @@ PY
 export -f run_one
 export out config config_dir limit
 
+in_units() {
+  [ -z "$units" ] && return 0
+  local unit
+  for unit in $units; do
+    case "$(basename "$1")" in "$unit"*.sv) return 0 ;; esac
+  done
+  return 1
+}
+
 # ALL MUTANTS
 grep -v '^#' "$table" | tail -n +2 | grep -v '^$' |
   while IFS=$'\t' read -r id class file line old new test; do
+    in_units "$file" || continue
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 
