@@ -18,7 +18,11 @@ MUTANT_PROOF_IDS         ?= m01 m01_tcg m01_gain m06 m07 m08 m13 m14 m19 \
 MUTANT_PROOF_INDUCTION   := m01_tcg
 MUTANT_PROOF_CONSTRAINED := m01_gain
 MUTANT_PROOF_LIMIT       ?= 300
-MUTANT_PROOF_INPUTS      := $(wildcard formal/mutants/*) dv/mutants/mutants.tsv \
+# The TFM engine's make include points these at its own table and proof folder first.
+MUTANT_PROOF_TABLE       ?= dv/mutants/mutants.tsv
+MUTANT_PROOF_SOURCES     ?= formal/mutants
+MUTANT_PROOF_INPUTS      := $(wildcard $(MUTANT_PROOF_SOURCES)/*) formal/mutants/mutate.sh \
+                            formal/mutants/npa_miter_aiger.ys $(MUTANT_PROOF_TABLE) \
                             $(shell grep -v '^+' $(RTL_F)) $(MACRO_MODELS)
 
 MUTANT_PROOF_RESULTS     := $(addprefix $(MUTANT_PROOF_DIR)/,$(addsuffix .result,$(MUTANT_PROOF_IDS)))
@@ -33,22 +37,22 @@ $(MUTANT_PROOF_DIR)/%.result: $(MUTANT_PROOF_INPUTS)
 	mkdir -p $$dir/mutant; \
 	ln -s $(CURDIR)/rtl $$dir/rtl; \
 	ln -s $(CURDIR)/syn/macros $$dir/macros; \
-	ln -s $(CURDIR)/formal/mutants $$dir/miter; \
+	ln -s $(CURDIR)/$(MUTANT_PROOF_SOURCES) $$dir/miter; \
 	{ grep '^+' $(RTL_F); grep -v '^+' $(RTL_F); ls syn/macros/*.v | sed 's|^syn/||'; } > $$dir/design.f; \
 	case $* in \
 	  *_lane[0-9]*) \
 	    lane=$(lastword $(subst _lane, ,$*)); \
 	    sed "s/-GLANE=0 /-GLANE=$$lane /" \
-	        formal/mutants/$(firstword $(subst _lane, _lane ,$*))_lane.sby > $$dir/$*.sby; \
+	        $(MUTANT_PROOF_SOURCES)/$(firstword $(subst _lane, _lane ,$*))_lane.sby > $$dir/$*.sby; \
 	    if ! grep -q -- "-GLANE=$$lane " $$dir/$*.sby; then \
 	      echo "UNDECIDED $* (no lane index in the proof script)" > $@; \
 	      touch -d @0 $@; \
 	      exit 0; \
 	    fi ;; \
-	  *) cp formal/mutants/$*.sby $$dir/$*.sby ;; \
+	  *) cp $(MUTANT_PROOF_SOURCES)/$*.sby $$dir/$*.sby ;; \
 	esac; \
 	start=$$(date +%s); \
-	if ! formal/mutants/mutate.sh $(firstword $(subst _, ,$*)) $$dir/mutant > $$dir/mutate.log 2>&1; then \
+	if ! MUTANT_TABLE=$(MUTANT_PROOF_TABLE) formal/mutants/mutate.sh $(firstword $(subst _, ,$*)) $$dir/mutant > $$dir/mutate.log 2>&1; then \
 	  echo "UNDECIDED $* (mutant does not apply, $$dir/mutate.log)" > $@; \
 	elif [ -n "$(filter $*,$(MUTANT_PROOF_INDUCTION))" ]; then \
 	  (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sby -f -d induction $*.sby induction > induction.log 2>&1); \
@@ -61,7 +65,7 @@ $(MUTANT_PROOF_DIR)/%.result: $(MUTANT_PROOF_INPUTS)
 	  fi; \
 	elif ! (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sh -c \
 	    'sby -f -d model $*.sby model > model.log 2>&1 && \
-	     yosys -q -s miter/npa_miter_aiger.ys > aiger.log 2>&1 && \
+	     yosys -q -s $(CURDIR)/formal/mutants/npa_miter_aiger.ys > aiger.log 2>&1 && \
 	     yosys-abc -c "read_aiger miter.aig; $(if $(filter $*,$(MUTANT_PROOF_CONSTRAINED)),scorr -c -m; )fold; strash; print_stats; dprove -v -T 200" > prove.log 2>&1'); then \
 	  echo "UNDECIDED $* (no answer in $(MUTANT_PROOF_LIMIT) s or a tool error, $$dir)" > $@; \
 	elif grep -qE '^(Networks are equivalent|UNSATISFIABLE)' $$dir/prove.log; then \

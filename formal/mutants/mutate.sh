@@ -4,7 +4,7 @@ set -euo pipefail
 
 id="$1"
 out="$2"
-table=dv/mutants/mutants.tsv
+table="${MUTANT_TABLE:-dv/mutants/mutants.tsv}"
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 if [ -z "$row" ]; then
