@@ -76,6 +76,8 @@ interface, so the same sources run in the simulator and in Verilator.
   reset, that TVALID holds its beat until TREADY, that TLAST is low without
   TVALID, that BVALID and RVALID hold, that at most one element fires, and that
   no control output or offered beat holds an unknown bit.
+- The assertion checkers of the formal proofs are bound into the block, so
+  their properties run in every test.
 - Each test ends with the model's own event faults, the beats still expected,
   and its verdict line.
 
@@ -128,6 +130,9 @@ t_tfm_abort_full      TF1: abort with the FIFO full, before and after one beat
                       has left; exactly 512 beats and a closing beat follow
 t_tfm_abort_drop      TF1: abort in setup, in the first shot's capture and in the
                       second shot's capture; three frames dropped, none seen
+t_tfm_abort_process   aborts at random points of the processing of a first shot
+                      and of a last shot with the stream ready, each followed by
+                      a whole frame on the same settings
 t_tfm_period_narrow   TF2: shots back to back on a 16 x 4 grid at M = 2, each
                       within T_SHOT_MIN, then two frames at T_SHOT_MIN with no
                       overrun

@@ -81,6 +81,35 @@ task t_tfm_abort_drop();
   run_frames(1);
 endtask
 
+// Aborts while pixels issue: in the processing of a shot that is not the last,
+// and of the last with the stream ready. Each is followed by a whole frame on
+// the same settings, which must hold no pixel of the aborted one.
+task t_tfm_abort_process();
+  grid_t g;
+  int unsigned status;
+  bring_up();
+  g = small_grid(3);
+  g.nx = 64;
+  g.nz = npix_max / 64 < 40 ? npix_max / 64 : 40;
+  configure(g);
+  set_ctrl(0);
+  for (int trial = 0; trial < 4; trial++) begin
+    longint frames_before;
+    arm();
+    wait_fires(trial < 2 ? 1 : 3);
+    do rd(RegStatus, status); while ((status & StatusPhase) != 'h6);
+    wait_cycles($urandom_range(g.nz * g.nx / 2));
+    wr(RegCmd, CmdAbort);
+    wait_cycles(200);
+    expect_status(StatusArmed | StatusPhase | StatusInFrame, 0, "after an abort in processing");
+    drain();
+    frames_before = frames_seen;
+    run_frames(1);
+    if (frames_seen != frames_before + 1) fail("no whole frame after the abort");
+  end
+  if (fires != 4 * 3 + 2 * 1 + 2 * 3) fail($sformatf("%0d fires, expected 20", fires));
+endtask
+
 // TF2: the shortest shot period, on a grid narrower than M(NCH-1)+1 or on 256 x 256.
 task t_tfm_period(bit wide);
   grid_t g;

@@ -18,7 +18,7 @@ TB_TIME_LIMIT ?= 1200
 TB_TESTS ?= t_tfm_regs t_tfm_random t_tfm_backpressure t_tfm_errors t_tfm_overrun \
                 t_tfm_one_tx t_tfm_stall_last t_tfm_commit_in_frame t_tfm_reset_alone \
                 t_tfm_reset_traffic t_tfm_reset_first t_tfm_random_init t_tfm_abort_full \
-                t_tfm_abort_drop t_tfm_period_narrow t_tfm_period_wide t_tfm_commit_check \
+                t_tfm_abort_drop t_tfm_abort_process t_tfm_period_narrow t_tfm_period_wide t_tfm_commit_check \
                 t_tfm_full_scale t_tfm_wdog t_tfm_read_before t_tfm_read_last t_tfm_phase_limit \
                 t_tfm_read_edge t_tfm_aperture_empty t_tfm_aperture_tx t_tfm_throughput
 TB_VERILATOR_ONLY := t_tfm_throughput
@@ -48,12 +48,13 @@ TEST_TARGETS += tb-test
 
 tb-always:
 
-$(TB_F): $(TB_DIR)/tb.mk $(RTL_F)
+# The assertion checkers of the proofs are bound into the block here too.
+$(TB_F): $(TB_DIR)/tb.mk $(RTL_F) formal/tfm/sva.f
 	@mkdir -p $(@D)
-	printf '%s\n' "-f $(RTL_F)" "+incdir+$(TB_DIR)" $(TB_SOURCES) > $@
+	printf '%s\n' "-f $(RTL_F)" "-f formal/tfm/sva.f" "+incdir+$(TB_DIR)" $(TB_SOURCES) > $@
 
 # A failed build leaves no binary, so every test of that simulator reports FAIL.
-$(TB_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(TB_C_SOURCES) $(TB_C_HEADERS) $(TB_RTL)
+$(TB_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(shell cat formal/tfm/sva.f) $(TB_C_SOURCES) $(TB_C_HEADERS) $(TB_RTL)
 	@mkdir -p $(TB_VL_DIR)
 	@rm -f $@
 	@verilator $(TB_VL_FLAGS) --top-module $(TB_TOP) $(TOP_PARAMS) -f $(TB_F) $(TB_C_SOURCES) \
