@@ -189,4 +189,11 @@ Limits
 - The model is not told of triggers from the timer, so a frame whose
   committed ``TX_COUNT`` becomes zero while armed is not predicted, and
   ``CNT_OVERRUN`` is compared only in ``t_tfm_overrun``, where the testbench
-  places each trigger itself.
+  places each trigger itself. For the same reason a fire that comes within
+  T_SETUP + ``CLK_PER_SAMPLE`` cycles (counted in strobes) of a DISARM acted on
+  between frames is taken as the first shot of a frame triggered before the
+  DISARM, which then ends the run.
+- An abort that lands just after the last beat of a frame was written leaves
+  that frame whole on the stream. The model accepts either the whole frame or
+  a prefix and a closing beat for a frame it saw complete, so a design that
+  closed such a frame early would pass.
