@@ -172,7 +172,8 @@ last beat for frames of one and of three transmits, takes the shot time from
 the fire-to-fire interval, and checks that the frame time grows by exactly that
 shot time per transmit (within two strobes). At the default build it fails when
 64 shot times exceed 64 x (8,192 + 65,536 + 1,024) cycles. The figures appear
-on the test's ``figure`` line, which ``make tfm-figures BLOCK=tfm`` collects.
+on the test's ``figure`` line, which ``make tfm-figures BLOCK=tfm`` collects
+after running this test and the two period tests.
 Full-size shots take about 300,000 cycles, which only Verilator runs within the
 time limit of a test, so this test runs in Verilator alone.
 

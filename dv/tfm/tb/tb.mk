@@ -102,7 +102,12 @@ tb-test: $(TB_RESULTS)
 sim-elab: $(TB_F)
 	$(call SIM_ELAB,$(TB_F),$(TB_TOP),$(foreach name,$(TOP_PARAM_NAMES),$(call SIM_PARAM,$(name)=$($(name)))))
 
-# Figures that the throughput and period tests print
+# Figures that the throughput and period tests print, from their own runs
+TB_FIGURE_RESULTS := $(filter %/t_tfm_throughput.result %/t_tfm_period_narrow.result \
+                       %/t_tfm_period_wide.result,$(TB_RESULTS))
+
 .PHONY: tfm-figures
-tfm-figures: $(TB_RESULTS)
-	@grep -h '^figure' $(TB_BUILD)/*/*.log || { echo "no figures in the logs" >&2; exit 1; }
+tfm-figures: $(TB_FIGURE_RESULTS)
+	@cat $^
+	@! grep -q '^FAIL' $^
+	@grep -h '^figure' $(patsubst %.result,%.log,$^) || { echo "no figures in the logs" >&2; exit 1; }
