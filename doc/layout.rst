@@ -120,11 +120,16 @@ macros.
   nothing reads or that hold a constant from reset on, and merges equal ones.
   In the reduced block synthesis removes 4,973 unread and 868 constant
   register bits and merges 706 into others, of 52,480.
-- An x of the RTL may take any value. The RTL gives x only where it leaves a
-  value open: a case statement that no item matches, and a read past the end
-  of an array whose index is wider than the array (the per-beam arrays of the
-  delay generator at ``NBEAM`` 1, and the row select of a RAM built from one
-  row of macros). What the netlist does at these points is not checked.
+- An x of the RTL must agree with the netlist in every value. No array read of
+  the RTL can pass the end of its array at any build that CI runs: the FIFO
+  and RAM wrappers read through tables padded to a power of two whose extra
+  entries read zero, and every per-beam read of the delay generator clamps its
+  index to ``NBEAM`` - 1. The x that remain in a reference come from
+  multiplexers whose unused inputs no state reaches.
+- A layout listed in ``PNR_X_OPEN`` (``syn/pnr/pnr.mk``) takes an x of the RTL
+  as a value left open instead, so what its netlist does there is not checked.
+  Only the reduced block is listed, because its proof with every x required
+  to agree gave no answer within 2,400 s on an earlier netlist.
 
 The reduced block is proved in two steps. Its clears come from the reset
 synchronizer (``u_reset_sync``), and the check accepts a register that drives
