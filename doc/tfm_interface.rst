@@ -578,4 +578,6 @@ fails:
 * M is 1, 2 or 4;
 * L is a multiple of 4 from 64 to ``ASCAN_DEPTH``;
 * TX_FIRST + (TX_COUNT - 1) * TX_STRIDE is at most ``NCH`` - 1, when TX_COUNT is
-  at least 1.
+  at least 1;
+* TX_COUNT is at most ``NCH``, because the image width A holds the sum of at
+  most ``NCH`` full-scale transmits (a ``TX_STRIDE`` of 0 repeats an element).

@@ -368,6 +368,10 @@ module npa_tfm_regs
     if (next_m != 3'd1 && next_m != 3'd2 && next_m != 3'd4) begin
       next_fields_ok = 1'b0;
     end
+    // A list that repeats an element may not run past NCH transmits, or the image sums wrap.
+    if (32'(next_count) > NCH) begin
+      next_fields_ok = 1'b0;
+    end
     if (next_length[1:0] != 2'd0 || next_length < LengthW'(64) ||
         32'(next_length) > ASCAN_DEPTH) begin
       next_fields_ok = 1'b0;
