@@ -35,6 +35,7 @@ include dv/tfm/harness/harness.mk
 include formal/tfm/formal.mk
 include dv/coverage/tfm_coverage.mk
 include dv/mutants/tfm_mutants.mk
+include formal/tfm/mutants/mutants_proof.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 
