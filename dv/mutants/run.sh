@@ -7,6 +7,7 @@ if [ "${MUTANT_BLOCK:-beamformer}" = tfm ]; then
   table=dv/mutants/tfm_mutants.tsv
   waivers=dv/mutants/tfm_waivers.tsv
   proved=dv/mutants/tfm_proved.tsv
+  known_prefix=tfm-
   out="$PWD/build/tfm_mutants"
   config="BLOCK=tfm NCH=16 CLK_PER_SAMPLE=2 ADC_W=14 ASCAN_DEPTH=512 NPIX_MAX=4096"
   config_dir=tfm_n16_c2_a14_d512_p4096
@@ -14,6 +15,7 @@ else
   table=dv/mutants/mutants.tsv
   waivers=dv/mutants/waivers.tsv
   proved=dv/mutants/proved.tsv
+  known_prefix=
   out="$PWD/build/mutants"
   config="NCH=16 NBEAM=2 CLK_PER_SAMPLE=2 ADC_W=14 DLY_DEPTH=1024 NLAW=256"
   config_dir=n16_b2_c2_a14_d1024_l256
@@ -115,7 +117,7 @@ for status_file in "$out"/*.status; do
     status=waived
   elif [ "$status" = survived ] && [ -f "$proved" ] && grep -q "^$id	" "$proved"; then
     status=proved
-  elif [ "$status" = survived ] && grep -q "^mutant:$id	" dv/known_issues.tsv; then
+  elif [ "$status" = survived ] && grep -q "^mutant:$known_prefix$id	" dv/known_issues.tsv; then
     status=known
   fi
   printf '%s\t%s\n' "$id" "$status" >> "$out/results.tsv"
