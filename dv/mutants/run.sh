@@ -107,7 +107,7 @@ killed=0
 survived=0
 waived=0
 known=0
-proved=0
+equivalent=0
 other=0
 printf 'id\tstatus\n' > "$out/results.tsv"
 for status_file in "$out"/*.status; do
@@ -126,11 +126,11 @@ for status_file in "$out"/*.status; do
     survived) survived=$((survived + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     known) known=$((known + 1)) ;;
-    proved) proved=$((proved + 1)) ;;
+    proved) equivalent=$((equivalent + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
 cat "$out/results.tsv"
-echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived, $known survived as known issues, $other did not run"
-echo "$((killed + proved)) passed, $((survived + other)) failed"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $known survived as known issues, $other did not run"
+echo "$((killed + equivalent)) passed, $((survived + other)) failed"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
