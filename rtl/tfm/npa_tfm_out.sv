@@ -239,6 +239,8 @@ module npa_tfm_out
   logic  done_q;
   logic  frame_end_q;
   logic  drop_q;
+  logic  [1:0] finished_q;
+  logic  complete;
 
   always_comb begin
     closing_beat = '0;
@@ -246,6 +248,9 @@ module npa_tfm_out
     closing_beat.tuser.truncated = 1'b1;
   end
 
+  // An abort acted on in the cycle of the last beat's write or in the cycle after reaches this
+  // unit one cycle later. The frame is whole by then, so it is neither closed nor dropped.
+  assign complete     = |finished_q;
   assign closing_push = closing_q && fifo_ready && !beat_push;
   assign fifo_push    = beat_push || closing_push;
   assign fifo_in      = beat_push ? beat : closing_beat;
@@ -257,14 +262,18 @@ module npa_tfm_out
       done_q      <= 1'b0;
       frame_end_q <= 1'b0;
       drop_q      <= 1'b0;
+      finished_q  <= '0;
     end else begin
       done_q      <= 1'b0;
       frame_end_q <= 1'b0;
       drop_q      <= 1'b0;
+      finished_q  <= {finished_q[0], beat_push && beat.tlast};
       if (closing_push) begin
         closing_q <= 1'b0;
       end
-      if (frame_abort_i) begin
+      if (frame_abort_i && complete) begin
+        written_q <= 1'b0;
+      end else if (frame_abort_i) begin
         written_q   <= 1'b0;
         done_q      <= 1'b1;
         frame_end_q <= written_q;
@@ -339,6 +348,7 @@ module npa_tfm_out
   `NPA_ASSERT(issue_credit_a, issue_beat_i |-> issue_ok_o)
   `NPA_ASSERT(quiet_after_abort_a, kill_q != '0 |-> !in_valid_i)
   `NPA_ASSERT(slot_alone_a, frame_abort_i && written_q |-> !closing_q)
+  `NPA_ASSERT(complete_quiet_a, complete |-> !written_q && !in_valid_i)
   `NPA_ASSERT(beat_aligned_a, pixel_valid_q && pixel_tag_q.row_start |-> slot_q == '0)
   `NPA_ASSERT(in_known_a, in_valid_i |-> !$isunknown({in_i_i, in_q_i, tag_i}))
   `NPA_ASSERT(valid_hold_a, m_img_tvalid_o && !m_img_tready_i |=> m_img_tvalid_o)
