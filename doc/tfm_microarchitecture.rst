@@ -579,15 +579,26 @@ credit, so no beat of a later frame can be written ahead of it. After a
 normal last beat, ``ev_frame_end_o`` and ``done_o`` pulse in the cycle after
 its FIFO write. ``empty_o`` is high when the FIFO and the slot are empty.
 
+An abort acted on by the sequencer in the cycle of the last beat's FIFO write
+or in the cycle after reaches this unit when the frame is already whole. A
+``frame_abort_i`` in the two cycles after the write of a last beat is
+therefore ignored, and the frame counts once as ended, with no closing beat
+and no drop. A later frame cannot be aborted that early, because its first
+shot needs a trigger after the end of this one.
+
 A reset empties the FIFO and the slot, and TVALID is low from the reset on.
 
 Invariants
 ----------
 
 * A pixel issued before ``proc_abort`` never reaches the image memory or the
-  stream. Every unit drops inputs from the abort until the next
-  ``proc_start``, which cannot come before the pipeline has drained, because a
-  new shot takes at least T_SETUP plus a capture.
+  stream. The delay generator clears its valid bits at the abort. The sum has
+  no abort input and lets the pixels in flight leave at its fixed latency, and
+  the accumulator drops them from the abort until the next ``proc_start``. The
+  output unit clears its valid bits and ignores its square-root pipeline for
+  A + 1 cycles after the abort. A new ``proc_start`` cannot come before the
+  pipeline has drained, because a new shot takes at least T_SETUP plus a
+  capture.
 * ``issue_ok_o`` is high only when the FIFO, less the beats in flight and the
   closing slot, has room for one more beat, so the FIFO never refuses a beat.
 * The image memory sees one read and one write per four cycles on a fixed
