@@ -445,6 +445,13 @@ module tb_tfm_dgen
     set_grid(20, 4, 2, -3000, 1, 1, 1, 2048, 0, 0, 64);
     all_transmits(0);
 
+    // Most negative T0 with the largest S. Row 451 lies at Z = 37,753,344, so the pair under
+    // the transmit element reads k = 10, which the offset C = T0 - 1024 S + 32 only reaches
+    // when it is held in 28 signed bits.
+    set_grid(16, 452, 1, 0, 8197059, 1024, 65535, 4095, -(1 << 23), 65535, 64);
+    run_shot(5, 1'b1, 1'b0, 1, 0, -1, 1000);
+    run_shot(Nch - 1, 1'b0, 1'b1, 1, 1, -1, 1000);
+
     exact_grids(32, 1'b1);
     set_grid(32, 2, 4, -4096, 0, 1024, 2048, 1024, -1088, 0, 64);
     all_transmits(1);
