@@ -13,7 +13,7 @@ package npa_tfm_dgen_pkg;
   localparam int unsigned GzW = ApertureW + DepthW;  // G Z
   localparam int unsigned GdzW = ApertureW + StepW;
   localparam int unsigned LeadW = LatticeW + 2;  // signed 2 X + DX
-  localparam int unsigned OffsetW = T0W + 3;  // signed T0 - 1024 S + 32
+  localparam int unsigned OffsetW = T0W + 4;  // signed T0 - 1024 S + 32
   localparam int unsigned EntryW = DelayW + 1;  // delay and aperture bit
 
   // PIPELINE LATENCIES
