@@ -383,7 +383,8 @@ Case                                             Outcome
 trigger while a shot is in progress              ``CNT_OVERRUN`` + 1, IRQ.OVERRUN, trigger dropped,
                                                  transmit position kept
 strobe fewer than ``CPS`` cycles after the last  ERR.STROBE; the frame keeps its framing, its content
-                                                 is not specified
+                                                 is not specified, and neither is the DC estimate of
+                                                 any channel from then on until a reset
 no strobe for ``WDOG`` cycles from the accepted  ERR.WDOG; the shot and the frame end as for an abort,
 trigger to the end of capture                    and the engine disarms
 ``CMD.ABORT``                                    the shot and the frame end, the engine disarms,
