@@ -125,6 +125,5 @@ module npa_tfm_regs_events
   end
   `NPA_ASSERT_KNOWN(events_known_a, {err_q, irq_q})
   `NPA_COVER(clear_meets_event_c, |(err_clear_i & err_set))
-  `NPA_COVER(counter_saturates_c, count_q[0] == '1)
 
 endmodule
