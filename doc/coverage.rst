@@ -207,3 +207,67 @@ The other cover properties that were never reached need these stimuli:
        waits
    * - ``early_strobe_c``
      - a strobe too soon during a shot
+
+TFM engine
+----------
+
+``make coverage BLOCK=tfm`` measures the TFM engine in the same way on its own
+top-level testbench (``dv/tfm/tb/``). ``dv/coverage/tfm_coverage.mk`` hands the
+testbench's source lists to the rule above and points it at
+``dv/coverage/tfm_exclusions.txt``. The measured files are those of
+``rtl/npa_tfm.f``, that is ``rtl/tfm/`` and the shared modules the engine uses
+(RAM and FIFO wrappers, synchronizers, the channel trim, the square root and
+the adder tree). Every test of the testbench runs except ``t_tfm_throughput``,
+whose full-size shots of 65,536 pixels the coverage counters slow past the time
+limit. Every line it reaches is reached by the small grids of the other tests.
+
+On the default build (``NCH=64 CLK_PER_SAMPLE=4 ADC_W=12 ASCAN_DEPTH=2048
+NPIX_MAX=65536``) all 25 tests passed and were merged. The run took about eight
+minutes with ``-j2`` on a shared machine, of which most is the build.
+
+=================================== ================= =================
+File                                Lines             Branches
+=================================== ================= =================
+``lib/npa_ram_1r1w.sv``             4/4 (100%)        4/4 (100%)
+``lib/npa_ram_1rw.sv``              4/4 (100%)        4/4 (100%)
+``lib/npa_fifo.sv``                 7/7 (100%)        22/22 (100%)
+``lib/npa_sync.sv``                 3/3 (100%)        2/2 (100%)
+``lib/npa_reset_sync.sv``           1/1 (100%)        2/2 (100%)
+``npa_chan_trim.sv``                11/11 (100%)      12/12 (100%)
+``npa_isqrt.sv``                    5/5 (100%)        8/8 (100%)
+``npa_adder_tree.sv``               3/3 (100%)        none
+``tfm/npa_tfm_regs_axi.sv``         7/8 (87.5%)       21/22 (95.5%)
+``tfm/npa_tfm_regs_table.sv``       6/6 (100%)        6/6 (100%)
+``tfm/npa_tfm_regs_events.sv``      9/9 (100%)        10/10 (100%)
+``tfm/npa_tfm_regs.sv``             36/36 (100%)      43/44 (97.7%)
+``tfm/npa_tfm_seq.sv``              34/36 (94.4%)     36/36 (100%)
+``tfm/npa_tfm_capture_lane.sv``     28/28 (100%)      40/40 (100%)
+``tfm/npa_tfm_capture.sv``          37/37 (100%)      38/38 (100%)
+``tfm/npa_tfm_dgen_mul.sv``         8/8 (100%)        4/4 (100%)
+``tfm/npa_tfm_dgen_pipe.sv``        14/14 (100%)      14/14 (100%)
+``tfm/npa_tfm_dgen.sv``             54/54 (100%)      39/40 (97.5%)
+``tfm/npa_tfm_sum_lane.sv``         13/13 (100%)      2/2 (100%)
+``tfm/npa_tfm_sum.sv``              10/10 (100%)      4/4 (100%)
+``tfm/npa_tfm_accum.sv``            26/26 (100%)      26/26 (100%)
+``tfm/npa_tfm_out.sv``              28/28 (100%)      32/32 (100%)
+**Total**                           348/351 (99.1%)   369/372 (99.2%)
+=================================== ================= =================
+
+The exclusions remove 45 points: the checkers under ```ifndef SYNTHESIS``
+(10), the macro shape functions of the RAM wrappers and the level count of the
+adder tree (30), the function that forms the reset table of the Hilbert
+coefficients at elaboration (2) and the flush arms of the FIFO (3).
+
+Six points were never reached. The default arms of the slave state and the
+shot phase need a code that no state uses. The others need these stimuli:
+
+- ``npa_tfm_regs_axi.sv`` line 127, a response held for a cycle by a low
+  BREADY or RREADY;
+- ``npa_tfm_regs.sv`` line 506, a write to an overrange register;
+- ``npa_tfm_seq.sv`` line 219, a frame found empty in setup;
+- ``npa_tfm_dgen.sv`` line 199, a grid whose first lattice position is right of
+  element 0 (``X_OFF`` of at least m (NCH - 1) dx).
+
+Of the 19 cover properties 17 were reached. ``clear_meets_event_c`` (a clearing
+write to ``ERR`` in the cycle of an event of the same bit) has no test yet, and
+``counter_saturates_c`` needs 2^32 events. Both are listed in the known issues.

@@ -597,3 +597,170 @@ cut half holds for any lane outputs that both copies share, so it holds for
 these, and gives equal unit outputs and related lane inputs in this cycle. In
 the first cycle reset is asserted in every miter, and both halves start from the
 same state rule as the other proofs.
+
+TFM engine
+----------
+
+``make formal BLOCK=tfm`` runs the proofs of the TFM engine from
+``formal/tfm/`` in the same way and with the same rules: one SymbiYosys task a
+proof, a pass only on exit 0, and every property written once as an immediate
+assertion for the proof and once as a concurrent assertion that
+``formal/tfm/npa_tfm_bind.sv`` binds into the design for the testbench
+(``formal/tfm/sva.f``). The register port reuses ``npa_axil_check``. We prove
+what random frames reach least often: the one-port schedule of the image
+memory, the hand-off of the last transmit, the framing of the image stream when
+a frame is cut short, and the handshakes of the register slave.
+
+Each proof takes one unit with a free environment written from the interface
+specification:
+
+- ``npa_tfm_accum`` at ``NCH`` = 16 and ``NPIX_MAX`` = 16 and 32 (four and
+  eight image rows). Pixels come in groups of four consecutive cycles with free
+  gaps between groups, over a free number of groups, with free first and last
+  transmit flags. An abort may come at any time and may be followed by seven
+  cycles of stray pixels. A new shot starts only after the last one has ended
+  and twelve quiet cycles have passed. The pixel data are free.
+- ``npa_tfm_out`` at ``NCH`` = 16 with frames of one and of three beats. The
+  output FIFO holds 2 beats in the package copy that the proof reads
+  (``OutFifoDepth``), and the square root is replaced by a two-stage stand-in
+  (``formal/tfm/npa_tfm_out_stubs.sv``) that delays valid and tag and leaves
+  the root free. Beats are issued against ``issue_ok_o`` and their four pixels
+  arrive later in four consecutive cycles. Both aborts come together, as the
+  sequencer drives them, at any time until the frame's last beat is written.
+  ``tready`` is free.
+- ``npa_tfm_regs_axi`` with a free register file behind it, a free master that
+  holds each valid and its payload until it is taken, and two flops in front of
+  its reset that stand in for the reset synchronizer of the top.
+
+================================ ============================================================
+Property                         Statement
+================================ ============================================================
+``accum_one_request``            the image memory never gets a read and a write in one cycle
+``accum_read_first``,            the first transmit never reads the image, the last never
+``accum_write_last``             writes it
+``accum_write_read``,            every write of a later transmit goes to the row read three
+``accum_read_write``             cycles earlier, and every such read is written back
+``accum_read_row``,              rows are read and written in order from row 0, once a shot
+``accum_write_row``
+``accum_out_shot``,              pixels leave only during the last transmit, in order, at
+``accum_out_pending``,           most eight behind the input, and the grid's last pixel
+``accum_out_end``                leaves last
+``accum_done_shot``,             ``done_o`` comes once a shot, after every pixel was written
+``accum_done_bound``             or handed on, within eight cycles of the grid's last pixel
+``img_hold``                     an offered beat stays with the same payload until taken
+``img_start``                    a beat carries the frame start exactly when no frame is open,
+                                 so TLAST closes every frame exactly once
+``img_closing``, ``img_flags``   a truncated beat is a TLAST beat of zero pixels inside a
+                                 frame, and the flags appear on TLAST beats only
+``img_last_count``,              every TLAST beat on the stream follows a frame end of the
+``img_drained``                  unit, and all have left once the FIFO and slot are empty
+``img_shape``                    (proof only) a whole frame has exactly its beats, a cut
+                                 frame fewer and a closing beat
+``img_drop_close``,              a frame aborted before a beat was written is dropped, one
+``img_drop_only``                aborted after it is closed, and nothing else is dropped
+``regs_req_once``,               the register file sees exactly one access a transaction
+``regs_resp_owed``,              and each access gets one response
+``regs_resp_single``
+``axil_ready_alone``             (proof only) AWREADY, WREADY and ARREADY do not depend on any
+                                 VALID in the same cycle
+``axil_*``                       the checks of ``npa_axil_check`` above
+================================ ============================================================
+
+``axil_ready_alone`` compares the slave with a second copy that sees the same
+inputs until a free cycle in which its valids are free. The readies of both
+copies must still be equal in that cycle. A single design gives no concurrent
+form of this comparison, so it runs in the proof only. ``img_shape`` needs the
+frame length of the environment, so the bound checker leaves it off
+(``FRAME_BEATS`` = 0). In simulation the comparison with the model checks the
+beats of every frame.
+
+The ``reach`` and ``close`` tasks expect a counterexample, which shows that the
+proofs reach a last-transmit shot of more than one group, a read completed on
+the register port, a whole frame on the stream and a closing beat.
+
+TFM results
+~~~~~~~~~~~
+
+``make -j2 formal BLOCK=tfm`` passed all nine proofs on the merged design. The
+times are the solver times that the run prints, on 8 cores shared with other
+jobs (load about 30).
+
+=============================== ============================================ ================== =====
+Proof                           Unit and size                                Kind               Time
+=============================== ============================================ ================== =====
+``npa_tfm_accum-pix16``         ``npa_tfm_accum``, 16 pixels, ``NCH`` 16     full proof (PDR)   15 s
+``npa_tfm_accum-pix32``         ``npa_tfm_accum``, 32 pixels, ``NCH`` 16     full proof (PDR)   35 s
+``npa_tfm_accum-pix16_reach``   a last transmit of more than one group       reached            2 s
+``npa_tfm_regs-axil``           ``npa_tfm_regs_axi``                         full proof (PDR)   1 s
+``npa_tfm_regs-axil_reach``     a read completed on the register port        reached            1 s
+``npa_tfm_out-beats1``          ``npa_tfm_out``, frames of 1 beat            full proof (PDR)   10 s
+``npa_tfm_out-beats3``          ``npa_tfm_out``, frames of 3 beats           full proof (PDR)   123 s
+``npa_tfm_out-beats3_reach``    a whole frame taken from the stream          reached            9 s
+``npa_tfm_out-beats3_close``    a closing beat taken from the stream         reached            2 s
+=============================== ============================================ ================== =====
+
+The reach tasks run to depth 40 (20 on the register port) and find their event
+at step 26, 5, 29 and 17. As a check of the checkers, a copy of the image
+memory that writes the row back during the last transmit fails
+``accum_write_last``, a copy of the slave whose ARREADY waits for AWVALID to
+fall fails ``axil_ready_alone``, and a copy of the output unit whose closing
+beat ignores a full FIFO fails ``out_credit``, an assertion of the output
+harness that repeats the unit's own ``fifo_room_a``.
+
+The bound checkers run in every top-level test once the testbench reads
+``formal/tfm/sva.f``. At ``NCH`` 16, ``CLK_PER_SAMPLE`` 2, ``ADC_W`` 14,
+``ASCAN_DEPTH`` 512 and ``NPIX_MAX`` 4096, ``t_tfm_regs``, ``t_tfm_random``,
+``t_tfm_abort_full`` and ``t_tfm_abort_drop`` passed in Verilator with them
+bound. The testbench's file list does not include them yet, which is listed in
+the known issues.
+
+TFM mutants
+~~~~~~~~~~~
+
+The engine's 30 mutants are in ``dv/mutants/tfm_mutants.tsv``, drawn once by
+``MUTANT_BLOCK=tfm dv/mutants/draw.sh`` after every unit was in place, and
+committed before the first run. ``make mutants BLOCK=tfm`` applies each row to
+a copy at ``NCH`` 16, ``CLK_PER_SAMPLE`` 2, ``ADC_W`` 14, ``ASCAN_DEPTH`` 512
+and ``NPIX_MAX`` 4096 and runs its test in the simulator. ``TFM_MUTANT_UNITS``
+names the units whose rows run. It holds all seven units, because the tests of
+every unit pass at the top level. The rows fall into the units as follows:
+regs 9, seq 6, capture 9, sum 1, accum 2 and out 3, and none in the delay
+generator.
+
+The first run killed 15 rows with the drawn tests (``t_tfm_regs`` and
+``t_tfm_random``). Five survivors were killed by the test that reaches their
+line, which is now in the test column: m01 (``t_tfm_overrun``), m07
+(``t_tfm_errors``), m11 (``t_tfm_commit_check``), m15 (``t_tfm_wdog``) and m25
+(``t_tfm_stall_last``). The last run gave 20 killed, 7 proved equivalent, 2
+waived and 1 survivor listed as a known issue, and the target passed.
+
+``make mutant-proofs BLOCK=tfm`` proves the seven equivalent rows with the rule
+of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``:
+
+====== =========================== ================================================
+Mutant Unit                        Proof
+====== =========================== ================================================
+m06    ``npa_tfm_seq``             full, every output
+m19    ``npa_tfm_out``             full, both abort inputs equal, FIFO of 4 beats
+m20    ``npa_tfm_capture``         full, lanes cut, every output and lane input
+m21    ``npa_tfm_capture_lane``    full, A-scan banks cut
+m24    ``npa_tfm_capture_lane``    full, A-scan banks cut
+m26    ``npa_tfm_capture_lane``    full, A-scan banks cut
+m29    ``npa_tfm_capture_lane``    full, A-scan banks cut
+====== =========================== ================================================
+
+The miter of m19 ties ``proc_abort_i`` and ``frame_abort_i`` together, because
+``npa_tfm_seq`` drives both from one flop, and the mutant changes only how the
+two are combined. As checks of the miters, m12 against the sequencer miter, m27
+against the capture miter, m30 against the lane miter and m18 against the
+output miter each give a counterexample.
+
+Two rows are waived in ``dv/mutants/tfm_waivers.tsv``. m18 removes the done
+pulse that the output unit gives after a frame abort, which only the sequencer
+reads, and the sequencer has left the processing phase by then. m28 adds a loop
+pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which every
+simulator runs as the original, while the proof reads the out-of-range accesses
+differently and finds a difference (``MUTANT_PROOF_IDS=m28``). m22 makes the
+image memory keep taking pixels after an abort. No test aborts a shot while
+pixels are in the sum pipeline, so it survives and is listed in the known
+issues until such a test exists.
