@@ -383,7 +383,8 @@ Case                                             Outcome
 trigger while a shot is in progress              ``CNT_OVERRUN`` + 1, IRQ.OVERRUN, trigger dropped,
                                                  transmit position kept
 strobe fewer than ``CPS`` cycles after the last  ERR.STROBE; the frame keeps its framing, its content
-                                                 is not specified
+                                                 is not specified, and neither is the DC estimate of
+                                                 any channel from then on until a reset
 no strobe for ``WDOG`` cycles from the accepted  ERR.WDOG; the shot and the frame end as for an abort,
 trigger to the end of capture                    and the engine disarms
 ``CMD.ABORT``                                    the shot and the frame end, the engine disarms,
@@ -416,7 +417,8 @@ has been taken, and ARREADY is high while neither AW nor W of a write has been
 taken. All three are low from the cycle in which a transaction is served until
 its B or R handshake. When the later handshake of a write and the AR handshake
 complete in the same cycle, the write is served first and the read is served in
-the cycle after the write's B handshake.
+the cycle after the write's B handshake, a cycle in which AWREADY and WREADY
+stay low.
 
 Let h be the cycle in which the later of the AW and W handshakes completes. The
 write is served in cycle h + 1. It changes the register at the end of cycle
@@ -577,4 +579,6 @@ fails:
 * M is 1, 2 or 4;
 * L is a multiple of 4 from 64 to ``ASCAN_DEPTH``;
 * TX_FIRST + (TX_COUNT - 1) * TX_STRIDE is at most ``NCH`` - 1, when TX_COUNT is
-  at least 1.
+  at least 1;
+* TX_COUNT is at most ``NCH``, because the image width A holds the sum of at
+  most ``NCH`` full-scale transmits (a ``TX_STRIDE`` of 0 repeats an element).
