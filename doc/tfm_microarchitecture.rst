@@ -421,9 +421,10 @@ starts from a random state in the simulator and in Verilator.
 
 * The small suite runs at ``NCH`` 16 and checks every pair. It takes every
   transmit of 15 random grids (NX 16 to 32, M of 1, 2 and 4, NZ 1 to 5, signed
-  X_OFF and T0), three grids at the register limits, and grids of whole-sample
-  delays that place reads at k = -1, at p = L - 1.5 and at k = L - 1 with
-  phase 15.
+  X_OFF and T0), three grids at the register limits, a grid with the most
+  negative T0 and the largest S whose reads of one row fall inside the
+  capture, and grids of whole-sample delays that place reads at k = -1, at
+  p = L - 1.5 and at k = L - 1 with phase 15.
 * The default suite runs at the build's parameters, on random grids of 64 to
   256 columns and on the full 256 x 256 grid, where a sample of the pixels is
   checked.
@@ -434,8 +435,8 @@ default build, ``make unit-tfm-dgen BLOCK=tfm`` measured:
 =========== ========== ============ ================================
 Suite       Simulator  Pairs        Largest position error (sample)
 =========== ========== ============ ================================
-small       simulator  335,232      0.032205
-small       Verilator  335,232      0.032225
+small       simulator  566,656      0.032205
+small       Verilator  566,656      0.032199
 default     simulator  637,056      0.032212
 default     Verilator  363,456      0.032224
 =========== ========== ============ ================================
