@@ -406,6 +406,12 @@ FIFO, so it never needs a free FIFO entry at the moment of the abort, and it
 counts as the frame's last beat for ``CNT_FRAMES`` and IRQ.FRAME_END. The beats
 before it are a prefix of the frame as it would have been.
 
+An abort acted on in the cycle in which the last beat of a frame is written
+into the output FIFO, or in t_end of the last shot, meets a frame that is
+already complete. The frame leaves whole and counts once in ``CNT_FRAMES``, and
+no closing beat, drop or IRQ.DROP follows. The abort still disarms the engine
+and sets IRQ.ABORT_END.
+
 Registers
 ---------
 
