@@ -325,3 +325,58 @@ macro fit, one access per bank per cycle, the read-modify-write schedule, the
 multiplier count, the delay error bound, the loss of linear interpolation, the
 Hilbert band at 192 MSPS, the stage fits of the recurrences and square roots,
 and the credit gate under an output stall.
+
+Review of the TFM engine's RTL
+------------------------------
+
+The TFM RTL was read against its specification before release by a reviewer
+who had not written it, working concrete cases cycle by cycle. Four faults
+were shown, each with its case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - TF6
+     - high
+     - NCH 64 with TX_FIRST 0, TX_COUNT 65 and TX_STRIDE 0 passed the commit
+       check. A coherent full-scale input with every weight at 1023 then
+       wraps the 28-bit image sum (-136,048,770 reads as +132,386,686).
+     - A commit is refused when TX_COUNT is above NCH, so no setting can
+       overflow the image sums.
+     - t_tfm_commit_check
+   * - TF7
+     - medium
+     - CMD.ABORT acted on in the cycle the last beat of a frame is written or
+       in the cycle after. The whole frame left and counted in CNT_FRAMES, and
+       the output unit also counted it as dropped.
+     - The output unit ignores a frame abort in the two cycles after a last
+       beat, and the specification states that the frame is complete.
+     - none at the top level yet (listed as a known issue)
+   * - TF8
+     - medium
+     - S = 65535, T0 = -2^23, Z0 = 8,197,059, DZ = 65535, NZ = 452. The
+       per-frame offset T0 - 1024 S + 32 wrapped in 27 bits, so every read
+       fell past L and the image was zero.
+     - The offset is 28 signed bits wide.
+     - unit-tfm-dgen (small suite, extreme offset grid)
+   * - TF9
+     - low
+     - CPS 2 with DC_SHIFT 1 and two strobes one cycle apart: the second
+       subtract reads the DC estimate before the first update is written, and
+       a difference can stay in later frames.
+     - No RTL change. The specification leaves the DC estimate unspecified
+       after a strobe that comes too early, until a reset, in both blocks.
+     - none (listed as a known issue)
+
+The reviewer worked the other cases through and found them sound: abort and
+watchdog in every phase, also in the first and the last cycle of processing,
+a reset in mid-traffic, a commit that meets a trigger, a stall that starts or
+ends on a group boundary, NX < M(NCH - 1) + 1, NCH 24 and NCH 128, L equal to
+ASCAN_DEPTH, M = 4 at NCH 128, negative X_OFF and T0, and the Hilbert
+schedules at CPS 2 and 8. The register slave was not read in depth.
