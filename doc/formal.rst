@@ -626,7 +626,7 @@ specification:
   (``formal/tfm/npa_tfm_out_stubs.sv``) that delays valid and tag and leaves
   the root free. Beats are issued against ``issue_ok_o`` and their four pixels
   arrive later in four consecutive cycles. Both aborts come together, as the
-  sequencer drives them, at any time until the frame's last beat is written.
+  sequencer drives them, at any time until the unit reports the frame done.
   ``tready`` is free.
 - ``npa_tfm_regs_axi`` with a free register file behind it, a free master that
   holds each valid and its payload until it is taken, and two flops in front of
@@ -657,7 +657,9 @@ Property                         Statement
 ``img_shape``                    (proof only) a whole frame has exactly its beats, a cut
                                  frame fewer and a closing beat
 ``img_drop_close``,              a frame aborted before a beat was written is dropped, one
-``img_drop_only``                aborted after it is closed, and nothing else is dropped
+``img_drop_only``,               aborted after it is closed, one whose last beat was written
+``img_whole``                    one or two cycles before the abort arrives stays whole, and
+                                 nothing else is dropped
 ``regs_req_once``,               the register file sees exactly one access a transaction
 ``regs_resp_owed``,              and each access gets one response
 ``regs_resp_single``
@@ -674,33 +676,35 @@ frame length of the environment, so the bound checker leaves it off
 (``FRAME_BEATS`` = 0). In simulation the comparison with the model checks the
 beats of every frame.
 
-The ``reach`` and ``close`` tasks expect a counterexample, which shows that the
-proofs reach a last-transmit shot of more than one group, a read completed on
-the register port, a whole frame on the stream and a closing beat.
+The ``reach``, ``close`` and ``whole`` tasks expect a counterexample, which
+shows that the proofs reach a last-transmit shot of more than one group, a read
+completed on the register port, a whole frame on the stream, a closing beat and
+an abort that meets a frame already whole.
 
 TFM results
 ~~~~~~~~~~~
 
-``make -j2 formal BLOCK=tfm`` passed all nine proofs on the merged design. The
+``make -j3 formal BLOCK=tfm`` passed all ten proofs on the merged design. The
 times are the solver times that the run prints, on 8 cores shared with other
 jobs (load about 30).
 
 =============================== ============================================ ================== =====
 Proof                           Unit and size                                Kind               Time
 =============================== ============================================ ================== =====
-``npa_tfm_accum-pix16``         ``npa_tfm_accum``, 16 pixels, ``NCH`` 16     full proof (PDR)   15 s
-``npa_tfm_accum-pix32``         ``npa_tfm_accum``, 32 pixels, ``NCH`` 16     full proof (PDR)   35 s
+``npa_tfm_accum-pix16``         ``npa_tfm_accum``, 16 pixels, ``NCH`` 16     full proof (PDR)   8 s
+``npa_tfm_accum-pix32``         ``npa_tfm_accum``, 32 pixels, ``NCH`` 16     full proof (PDR)   26 s
 ``npa_tfm_accum-pix16_reach``   a last transmit of more than one group       reached            2 s
 ``npa_tfm_regs-axil``           ``npa_tfm_regs_axi``                         full proof (PDR)   1 s
 ``npa_tfm_regs-axil_reach``     a read completed on the register port        reached            1 s
-``npa_tfm_out-beats1``          ``npa_tfm_out``, frames of 1 beat            full proof (PDR)   10 s
-``npa_tfm_out-beats3``          ``npa_tfm_out``, frames of 3 beats           full proof (PDR)   123 s
-``npa_tfm_out-beats3_reach``    a whole frame taken from the stream          reached            9 s
+``npa_tfm_out-beats1``          ``npa_tfm_out``, frames of 1 beat            full proof (PDR)   11 s
+``npa_tfm_out-beats3``          ``npa_tfm_out``, frames of 3 beats           full proof (PDR)   138 s
+``npa_tfm_out-beats3_reach``    a whole frame taken from the stream          reached            8 s
 ``npa_tfm_out-beats3_close``    a closing beat taken from the stream         reached            2 s
+``npa_tfm_out-beats3_whole``    an abort that meets a whole frame            reached            10 s
 =============================== ============================================ ================== =====
 
 The reach tasks run to depth 40 (20 on the register port) and find their event
-at step 26, 5, 29 and 17. As a check of the checkers, a copy of the image
+at step 26, 5, 29, 17 and 30. As a check of the checkers, a copy of the image
 memory that writes the row back during the last transmit fails
 ``accum_write_last``, a copy of the slave whose ARREADY waits for AWVALID to
 fall fails ``axil_ready_alone``, and a copy of the output unit whose closing
@@ -735,7 +739,8 @@ line, which is now in the test column: m01 (``t_tfm_overrun``), m07
 waived and 1 survivor listed as a known issue, and the target passed.
 
 ``make mutant-proofs BLOCK=tfm`` proves the seven equivalent rows with the rule
-of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``:
+of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``.
+With ``-j2`` on the shared machine the seven proofs took 5 s to 122 s each:
 
 ====== =========================== ================================================
 Mutant Unit                        Proof

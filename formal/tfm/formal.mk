@@ -5,7 +5,8 @@
 FORMAL_DIR    := $(BUILD_DIR)/formal
 FORMAL_PROOFS := npa_tfm_accum-pix16 npa_tfm_accum-pix32 npa_tfm_accum-pix16_reach \
                  npa_tfm_regs-axil npa_tfm_regs-axil_reach \
-                 npa_tfm_out-beats1 npa_tfm_out-beats3 npa_tfm_out-beats3_reach npa_tfm_out-beats3_close
+                 npa_tfm_out-beats1 npa_tfm_out-beats3 npa_tfm_out-beats3_reach npa_tfm_out-beats3_close \
+                 npa_tfm_out-beats3_whole
 FORMAL_LIMIT  ?= 1200
 FORMAL_INPUTS := $(wildcard formal/tfm/*.sv formal/tfm/*.sby formal/*.sv) \
                  $(wildcard $(shell grep -v '^+' $(RTL_F))) rtl/npa_pkg.sv

@@ -72,19 +72,27 @@ module npa_tfm_img_check
   end
 
   // DROP OR CLOSE
-  // A frame cut short before any of its beats is written is dropped, else it is closed.
-  logic written_q;
-  logic abort_q;
-  logic abort_written_q;
+  // A frame cut short before any of its beats is written is dropped, else it is closed. An
+  // abort that arrives in the cycle after the frame's last beat was written, or one later,
+  // leaves the frame whole.
+  logic       written_q;
+  logic [1:0] finished_q;
+  logic       abort_q;
+  logic       abort_written_q;
+  logic       abort_whole_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q       <= 1'b0;
+      finished_q      <= '0;
       abort_q         <= 1'b0;
       abort_written_q <= 1'b0;
+      abort_whole_q   <= 1'b0;
     end else begin
+      finished_q      <= {finished_q[0], beat_push && pixel_tag_q.grid_end};
       abort_q         <= frame_abort_i;
       abort_written_q <= written_q;
+      abort_whole_q   <= |finished_q;
       if (frame_abort_i) begin
         written_q <= 1'b0;
       end else if (beat_push) begin
@@ -119,14 +127,18 @@ module npa_tfm_img_check
       img_last_count : assert (count_ok);
       img_drained : assert (!empty_o || m_img_tvalid_o || open_q == '0);
       img_shape : assert (!m_img_tvalid_o || shape_ok);
-      img_drop_close : assert (!abort_q || (ev_drop_o == !abort_written_q
-                                            && ev_frame_end_o == abort_written_q));
+      img_drop_close : assert (!abort_q || abort_whole_q || (ev_drop_o == !abort_written_q
+                                                             && ev_frame_end_o == abort_written_q));
+      img_whole : assert (!abort_q || !abort_whole_q || (!ev_drop_o && !ev_frame_end_o));
       img_drop_only : assert (!ev_drop_o || abort_q);
 `ifdef NPA_FORMAL_REACH
       img_reach_last : assert (!(take && m_img_tlast_o && !m_img_tuser_o.truncated));
 `endif
 `ifdef NPA_FORMAL_REACH_CLOSE
       img_reach_close : assert (!(take && m_img_tuser_o.truncated));
+`endif
+`ifdef NPA_FORMAL_REACH_WHOLE
+      img_reach_whole : assert (!(abort_q && abort_whole_q));
 `endif
     end
   end
@@ -139,8 +151,9 @@ module npa_tfm_img_check
   `NPA_ASSERT(img_last_count, count_ok)
   `NPA_ASSERT(img_drained, empty_o && !m_img_tvalid_o |-> open_q == '0)
   `NPA_ASSERT(img_shape, m_img_tvalid_o |-> shape_ok)
-  `NPA_ASSERT(img_drop_close, abort_q |-> ev_drop_o == !abort_written_q
+  `NPA_ASSERT(img_drop_close, abort_q && !abort_whole_q |-> ev_drop_o == !abort_written_q
               && ev_frame_end_o == abort_written_q)
+  `NPA_ASSERT(img_whole, abort_q && abort_whole_q |-> !ev_drop_o && !ev_frame_end_o)
   `NPA_ASSERT(img_drop_only, ev_drop_o |-> abort_q)
 `endif
 

@@ -3,6 +3,7 @@ beats1: files_b1 prove
 beats3: files_b3 prove
 beats3_reach: files_b3_reach reach
 beats3_close: files_b3_close reach
+beats3_whole: files_b3_whole reach
 
 [options]
 prove: mode prove
@@ -21,6 +22,7 @@ files_b1: read_slang -DFORMAL -I rtl --top npa_tfm_out_formal -GFRAME_BEATS=1 -f
 files_b3: read_slang -DFORMAL -I rtl --top npa_tfm_out_formal -GFRAME_BEATS=3 -f out_files.f
 files_b3_reach: read_slang -DFORMAL -DNPA_FORMAL_REACH -I rtl --top npa_tfm_out_formal -GFRAME_BEATS=3 -f out_files.f
 files_b3_close: read_slang -DFORMAL -DNPA_FORMAL_REACH_CLOSE -I rtl --top npa_tfm_out_formal -GFRAME_BEATS=3 -f out_files.f
+files_b3_whole: read_slang -DFORMAL -DNPA_FORMAL_REACH_WHOLE -I rtl --top npa_tfm_out_formal -GFRAME_BEATS=3 -f out_files.f
 prep -flatten -top npa_tfm_out_formal
 memory_map
 opt -full

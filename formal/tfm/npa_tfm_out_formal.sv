@@ -46,9 +46,8 @@ module npa_tfm_out_formal
   pixel_tag_t        tag;
   logic              issue_ok;
   logic              done;
-  logic              last_pushed_q;
 
-  assign abort    = abort_req_i && (src_q == SrcRun || (src_q == SrcWait && !last_pushed_q));
+  assign abort    = abort_req_i && (src_q == SrcRun || src_q == SrcWait);
   assign issue    = src_q == SrcRun && !abort && issue_req_i && issue_ok
       && 32'(issued_q) < FRAME_BEATS;
   assign in_valid = src_q == SrcRun && !abort && (group_q || (group_req_i && sent_q < issued_q));
@@ -165,18 +164,7 @@ module npa_tfm_out_formal
       .pixel_tag_q   (u_dut.pixel_tag_q)
   );
 
-  // LAST BEAT OF THE FRAME
-  // No abort is raised once the frame's last beat is written, because the frame has ended.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_pushed_q <= 1'b0;
-    end else if (abort || (src_q == SrcIdle && start_req_i)) begin
-      last_pushed_q <= 1'b0;
-    end else if (u_dut.beat_push) begin
-      last_pushed_q <= u_dut.pixel_tag_q.grid_end;
-    end
-  end
-
+  // FIFO ROOM
   always_comb begin
     if (rst_ni) begin
       out_credit : assert (!u_dut.fifo_push || u_dut.fifo_ready);
