@@ -711,12 +711,10 @@ fall fails ``axil_ready_alone``, and a copy of the output unit whose closing
 beat ignores a full FIFO fails ``out_credit``, an assertion of the output
 harness that repeats the unit's own ``fifo_room_a``.
 
-The bound checkers run in every top-level test once the testbench reads
+The bound checkers run in every top-level test, because the testbench reads
 ``formal/tfm/sva.f``. At ``NCH`` 16, ``CLK_PER_SAMPLE`` 2, ``ADC_W`` 14,
-``ASCAN_DEPTH`` 512 and ``NPIX_MAX`` 4096, ``t_tfm_regs``, ``t_tfm_random``,
-``t_tfm_abort_full`` and ``t_tfm_abort_drop`` passed in Verilator with them
-bound. The testbench's file list does not include them yet, which is listed in
-the known issues.
+``ASCAN_DEPTH`` 512 and ``NPIX_MAX`` 4096 all 26 tests passed in Verilator with
+them bound (``make test BLOCK=tfm TB_SIMS=verilator`` at that build).
 
 TFM mutants
 ~~~~~~~~~~~
@@ -732,11 +730,15 @@ regs 9, seq 6, capture 9, sum 1, accum 2 and out 3, and none in the delay
 generator.
 
 The first run killed 15 rows with the drawn tests (``t_tfm_regs`` and
-``t_tfm_random``). Five survivors were killed by the test that reaches their
+``t_tfm_random``). Six survivors are killed by the test that reaches their
 line, which is now in the test column: m01 (``t_tfm_overrun``), m07
-(``t_tfm_errors``), m11 (``t_tfm_commit_check``), m15 (``t_tfm_wdog``) and m25
-(``t_tfm_stall_last``). The last run gave 20 killed, 7 proved equivalent, 2
-waived and 1 survivor listed as a known issue, and the target passed.
+(``t_tfm_errors``), m11 (``t_tfm_commit_check``), m15 (``t_tfm_wdog``), m22
+(``t_tfm_abort_process``) and m25 (``t_tfm_stall_last``). m22 makes the image
+memory keep taking pixels after an abort, and only ``t_tfm_abort_process``
+aborts a shot while pixels are in the sum pipeline. The full run before that
+test existed gave 20 killed, 7 proved equivalent, 2 waived and m22 surviving.
+With the test, m22 failed it in the simulator (``pixel_window_a``) and the
+original passed, so the table stands at 21 killed, 7 proved and 2 waived.
 
 ``make mutant-proofs BLOCK=tfm`` proves the seven equivalent rows with the rule
 of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``.
@@ -765,7 +767,4 @@ pulse that the output unit gives after a frame abort, which only the sequencer
 reads, and the sequencer has left the processing phase by then. m28 adds a loop
 pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which every
 simulator runs as the original, while the proof reads the out-of-range accesses
-differently and finds a difference (``MUTANT_PROOF_IDS=m28``). m22 makes the
-image memory keep taking pixels after an abort. No test aborts a shot while
-pixels are in the sum pipeline, so it survives and is listed in the known
-issues until such a test exists.
+differently and finds a difference (``MUTANT_PROOF_IDS=m28``).
