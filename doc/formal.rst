@@ -626,7 +626,7 @@ specification:
   (``formal/tfm/npa_tfm_out_stubs.sv``) that delays valid and tag and leaves
   the root free. Beats are issued against ``issue_ok_o`` and their four pixels
   arrive later in four consecutive cycles. Both aborts come together, as the
-  sequencer drives them, at any time until the frame's last beat is written.
+  sequencer drives them, at any time until the unit reports the frame done.
   ``tready`` is free.
 - ``npa_tfm_regs_axi`` with a free register file behind it, a free master that
   holds each valid and its payload until it is taken, and two flops in front of
@@ -657,7 +657,9 @@ Property                         Statement
 ``img_shape``                    (proof only) a whole frame has exactly its beats, a cut
                                  frame fewer and a closing beat
 ``img_drop_close``,              a frame aborted before a beat was written is dropped, one
-``img_drop_only``                aborted after it is closed, and nothing else is dropped
+``img_drop_only``,               aborted after it is closed, one whose last beat was written
+``img_whole``                    one or two cycles before the abort arrives stays whole, and
+                                 nothing else is dropped
 ``regs_req_once``,               the register file sees exactly one access a transaction
 ``regs_resp_owed``,              and each access gets one response
 ``regs_resp_single``
@@ -674,45 +676,45 @@ frame length of the environment, so the bound checker leaves it off
 (``FRAME_BEATS`` = 0). In simulation the comparison with the model checks the
 beats of every frame.
 
-The ``reach`` and ``close`` tasks expect a counterexample, which shows that the
-proofs reach a last-transmit shot of more than one group, a read completed on
-the register port, a whole frame on the stream and a closing beat.
+The ``reach``, ``close`` and ``whole`` tasks expect a counterexample, which
+shows that the proofs reach a last-transmit shot of more than one group, a read
+completed on the register port, a whole frame on the stream, a closing beat and
+an abort that meets a frame already whole.
 
 TFM results
 ~~~~~~~~~~~
 
-``make -j2 formal BLOCK=tfm`` passed all nine proofs on the merged design. The
+``make -j3 formal BLOCK=tfm`` passed all ten proofs on the merged design. The
 times are the solver times that the run prints, on 8 cores shared with other
 jobs (load about 30).
 
 =============================== ============================================ ================== =====
 Proof                           Unit and size                                Kind               Time
 =============================== ============================================ ================== =====
-``npa_tfm_accum-pix16``         ``npa_tfm_accum``, 16 pixels, ``NCH`` 16     full proof (PDR)   15 s
-``npa_tfm_accum-pix32``         ``npa_tfm_accum``, 32 pixels, ``NCH`` 16     full proof (PDR)   35 s
+``npa_tfm_accum-pix16``         ``npa_tfm_accum``, 16 pixels, ``NCH`` 16     full proof (PDR)   8 s
+``npa_tfm_accum-pix32``         ``npa_tfm_accum``, 32 pixels, ``NCH`` 16     full proof (PDR)   26 s
 ``npa_tfm_accum-pix16_reach``   a last transmit of more than one group       reached            2 s
 ``npa_tfm_regs-axil``           ``npa_tfm_regs_axi``                         full proof (PDR)   1 s
 ``npa_tfm_regs-axil_reach``     a read completed on the register port        reached            1 s
-``npa_tfm_out-beats1``          ``npa_tfm_out``, frames of 1 beat            full proof (PDR)   10 s
-``npa_tfm_out-beats3``          ``npa_tfm_out``, frames of 3 beats           full proof (PDR)   123 s
-``npa_tfm_out-beats3_reach``    a whole frame taken from the stream          reached            9 s
+``npa_tfm_out-beats1``          ``npa_tfm_out``, frames of 1 beat            full proof (PDR)   11 s
+``npa_tfm_out-beats3``          ``npa_tfm_out``, frames of 3 beats           full proof (PDR)   138 s
+``npa_tfm_out-beats3_reach``    a whole frame taken from the stream          reached            8 s
 ``npa_tfm_out-beats3_close``    a closing beat taken from the stream         reached            2 s
+``npa_tfm_out-beats3_whole``    an abort that meets a whole frame            reached            10 s
 =============================== ============================================ ================== =====
 
 The reach tasks run to depth 40 (20 on the register port) and find their event
-at step 26, 5, 29 and 17. As a check of the checkers, a copy of the image
+at step 26, 5, 29, 17 and 30. As a check of the checkers, a copy of the image
 memory that writes the row back during the last transmit fails
 ``accum_write_last``, a copy of the slave whose ARREADY waits for AWVALID to
 fall fails ``axil_ready_alone``, and a copy of the output unit whose closing
 beat ignores a full FIFO fails ``out_credit``, an assertion of the output
 harness that repeats the unit's own ``fifo_room_a``.
 
-The bound checkers run in every top-level test once the testbench reads
+The bound checkers run in every top-level test, because the testbench reads
 ``formal/tfm/sva.f``. At ``NCH`` 16, ``CLK_PER_SAMPLE`` 2, ``ADC_W`` 14,
-``ASCAN_DEPTH`` 512 and ``NPIX_MAX`` 4096, ``t_tfm_regs``, ``t_tfm_random``,
-``t_tfm_abort_full`` and ``t_tfm_abort_drop`` passed in Verilator with them
-bound. The testbench's file list does not include them yet, which is listed in
-the known issues.
+``ASCAN_DEPTH`` 512 and ``NPIX_MAX`` 4096 all 26 tests passed in Verilator with
+them bound (``make test BLOCK=tfm TB_SIMS=verilator`` at that build).
 
 TFM mutants
 ~~~~~~~~~~~
@@ -728,14 +730,19 @@ regs 9, seq 6, capture 9, sum 1, accum 2 and out 3, and none in the delay
 generator.
 
 The first run killed 15 rows with the drawn tests (``t_tfm_regs`` and
-``t_tfm_random``). Five survivors were killed by the test that reaches their
+``t_tfm_random``). Six survivors are killed by the test that reaches their
 line, which is now in the test column: m01 (``t_tfm_overrun``), m07
-(``t_tfm_errors``), m11 (``t_tfm_commit_check``), m15 (``t_tfm_wdog``) and m25
-(``t_tfm_stall_last``). The last run gave 20 killed, 7 proved equivalent, 2
-waived and 1 survivor listed as a known issue, and the target passed.
+(``t_tfm_errors``), m11 (``t_tfm_commit_check``), m15 (``t_tfm_wdog``), m22
+(``t_tfm_abort_process``) and m25 (``t_tfm_stall_last``). m22 makes the image
+memory keep taking pixels after an abort, and only ``t_tfm_abort_process``
+aborts a shot while pixels are in the sum pipeline. The full run before that
+test existed gave 20 killed, 7 proved equivalent, 2 waived and m22 surviving.
+With the test, m22 failed it in the simulator (``pixel_window_a``) and the
+original passed, so the table stands at 21 killed, 7 proved and 2 waived.
 
 ``make mutant-proofs BLOCK=tfm`` proves the seven equivalent rows with the rule
-of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``:
+of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``.
+With ``-j2`` on the shared machine the seven proofs took 5 s to 122 s each:
 
 ====== =========================== ================================================
 Mutant Unit                        Proof
@@ -760,7 +767,4 @@ pulse that the output unit gives after a frame abort, which only the sequencer
 reads, and the sequencer has left the processing phase by then. m28 adds a loop
 pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which every
 simulator runs as the original, while the proof reads the out-of-range accesses
-differently and finds a difference (``MUTANT_PROOF_IDS=m28``). m22 makes the
-image memory keep taking pixels after an abort. No test aborts a shot while
-pixels are in the sum pipeline, so it survives and is listed in the known
-issues until such a test exists.
+differently and finds a difference (``MUTANT_PROOF_IDS=m28``).
