@@ -383,7 +383,8 @@ Case                                             Outcome
 trigger while a shot is in progress              ``CNT_OVERRUN`` + 1, IRQ.OVERRUN, trigger dropped,
                                                  transmit position kept
 strobe fewer than ``CPS`` cycles after the last  ERR.STROBE; the frame keeps its framing, its content
-                                                 is not specified
+                                                 is not specified, and neither is the DC estimate of
+                                                 any channel from then on until a reset
 no strobe for ``WDOG`` cycles from the accepted  ERR.WDOG; the shot and the frame end as for an abort,
 trigger to the end of capture                    and the engine disarms
 ``CMD.ABORT``                                    the shot and the frame end, the engine disarms,
@@ -404,6 +405,12 @@ behind the beats already written. The closing beat waits in a slot outside the
 FIFO, so it never needs a free FIFO entry at the moment of the abort, and it
 counts as the frame's last beat for ``CNT_FRAMES`` and IRQ.FRAME_END. The beats
 before it are a prefix of the frame as it would have been.
+
+An abort acted on in the cycle in which the last beat of a frame is written
+into the output FIFO, or in t_end of the last shot, meets a frame that is
+already complete. The frame leaves whole and counts once in ``CNT_FRAMES``, and
+no closing beat, drop or IRQ.DROP follows. The abort still disarms the engine
+and sets IRQ.ABORT_END.
 
 Registers
 ---------
@@ -578,4 +585,6 @@ fails:
 * M is 1, 2 or 4;
 * L is a multiple of 4 from 64 to ``ASCAN_DEPTH``;
 * TX_FIRST + (TX_COUNT - 1) * TX_STRIDE is at most ``NCH`` - 1, when TX_COUNT is
-  at least 1.
+  at least 1;
+* TX_COUNT is at most ``NCH``, because the image width A holds the sum of at
+  most ``NCH`` full-scale transmits (a ``TX_STRIDE`` of 0 repeats an element).

@@ -7,6 +7,7 @@ if [ "${MUTANT_BLOCK:-beamformer}" = tfm ]; then
   table=dv/mutants/tfm_mutants.tsv
   waivers=dv/mutants/tfm_waivers.tsv
   proved=dv/mutants/tfm_proved.tsv
+  known_prefix=tfm-
   out="$PWD/build/tfm_mutants"
   config="BLOCK=tfm NCH=16 CLK_PER_SAMPLE=2 ADC_W=14 ASCAN_DEPTH=512 NPIX_MAX=4096"
   config_dir=tfm_n16_c2_a14_d512_p4096
@@ -14,6 +15,7 @@ else
   table=dv/mutants/mutants.tsv
   waivers=dv/mutants/waivers.tsv
   proved=dv/mutants/proved.tsv
+  known_prefix=
   out="$PWD/build/mutants"
   config="NCH=16 NBEAM=2 CLK_PER_SAMPLE=2 ADC_W=14 DLY_DEPTH=1024 NLAW=256"
   config_dir=n16_b2_c2_a14_d1024_l256
@@ -105,7 +107,7 @@ killed=0
 survived=0
 waived=0
 known=0
-proved=0
+equivalent=0
 other=0
 printf 'id\tstatus\n' > "$out/results.tsv"
 for status_file in "$out"/*.status; do
@@ -115,7 +117,7 @@ for status_file in "$out"/*.status; do
     status=waived
   elif [ "$status" = survived ] && [ -f "$proved" ] && grep -q "^$id	" "$proved"; then
     status=proved
-  elif [ "$status" = survived ] && grep -q "^mutant:$id	" dv/known_issues.tsv; then
+  elif [ "$status" = survived ] && grep -q "^mutant:$known_prefix$id	" dv/known_issues.tsv; then
     status=known
   fi
   printf '%s\t%s\n' "$id" "$status" >> "$out/results.tsv"
@@ -124,11 +126,11 @@ for status_file in "$out"/*.status; do
     survived) survived=$((survived + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     known) known=$((known + 1)) ;;
-    proved) proved=$((proved + 1)) ;;
+    proved) equivalent=$((equivalent + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
 done
 cat "$out/results.tsv"
-echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived, $known survived as known issues, $other did not run"
-echo "$((killed + proved)) passed, $((survived + other)) failed"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $known survived as known issues, $other did not run"
+echo "$((killed + equivalent)) passed, $((survived + other)) failed"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
