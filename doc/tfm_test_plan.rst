@@ -106,7 +106,8 @@ t_tfm_random          four frames with random grid, pitch, S, L, T0, aperture,
                       and one Hilbert coefficient, random backpressure
 t_tfm_backpressure    two continuous frames at a TREADY duty of 30% with a
                       4,500-cycle stall
-t_tfm_errors          an early strobe (ERR.STROBE), arm with TX_COUNT 0, SLVERR
+t_tfm_errors          an early strobe (ERR.STROBE) and a reset, since the DC
+                      estimates are open after it, arm with TX_COUNT 0, SLVERR
                       cases, clipped echoes (OVR_CH, ERR.OVERRANGE and the
                       frame's OVERRANGE flag)
 t_tfm_overrun         an external trigger in capture is lost and counted, the
@@ -133,13 +134,18 @@ t_tfm_abort_drop      TF1: abort in setup, in the first shot's capture and in th
 t_tfm_abort_process   aborts at random points of the processing of a first shot
                       and of a last shot with the stream ready, each followed by
                       a whole frame on the same settings
+t_tfm_abort_last_beat aborts acted on in the cycle before the last beat of a frame
+                      is written, in that cycle and in the cycle after; a closing
+                      beat only for the first, the whole frame for the others,
+                      no drop counted
 t_tfm_period_narrow   TF2: shots back to back on a 16 x 4 grid at M = 2, each
                       within T_SHOT_MIN, then two frames at T_SHOT_MIN with no
                       overrun
 t_tfm_period_wide     TF2: the same on 256 x 256 (256 x 16 at NPIX_MAX 4096)
 t_tfm_commit_check    TF3: each grid-check rule refused (L of 66, 65, 60 and
                       ASCAN_DEPTH + 4, NX of 18, 12 and 260, NZ of 0, NX NZ over
-                      NPIX_MAX, M of 3 and 0, a list past NCH), then a frame on
+                      NPIX_MAX, M of 3 and 0, TX_COUNT above NCH, a list past
+                      NCH), then a frame on
                       the settings from before
 t_tfm_read_edge       TF3: a pair placed by T0 at p = L - 1.5, phase 8
 t_tfm_full_scale      TF4: NCH transmits on a constant full-scale input with every
@@ -156,6 +162,10 @@ t_tfm_aperture_tx     pixels outside the transmit element's aperture
 t_tfm_throughput      frames of one and three transmits of full-size shots, see
                       below (Verilator only)
 ===================== ==============================================================
+
+``t_tfm_abort_last_beat`` takes the cycle of the last beat's FIFO write from the
+processing schedule of the specification (g_0, T_ROW and T_PROC_LAST, from the
+fire it sees) and places each abort by the cycle of its register write.
 
 The corner tests place a chosen pair exactly: they commit the grid with T0 = 0,
 ask the model for the pair's p16, and shift T0 by a multiple of 64 so that the
@@ -184,9 +194,9 @@ Limits
   frame ends, where the block applies it after the frame's last beat. A trim,
   DC filter or Hilbert change in such a commit would reach the model a few
   strobes early, so no test changes channel settings in mid-frame.
-- A strobe sooner than ``CLK_PER_SAMPLE`` cycles leaves the frame's content
-  open, so the early strobe of ``t_tfm_errors`` comes while idle, more than 63
-  strobes before the next fire, with the DC filter off.
+- A strobe sooner than ``CLK_PER_SAMPLE`` cycles leaves the DC estimates open
+  until a reset, so ``t_tfm_errors`` resets the block after its early strobe
+  before it compares a frame.
 - The model is not told of triggers from the timer, so a frame whose
   committed ``TX_COUNT`` becomes zero while armed is not predicted, and
   ``CNT_OVERRUN`` is compared only in ``t_tfm_overrun``, where the testbench

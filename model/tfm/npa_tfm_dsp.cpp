@@ -62,6 +62,7 @@ std::string check_grid(const Config& config, const Settings& settings) {
   if (settings.length % 4 != 0 || settings.length < 64 || settings.length > config.ascan_depth) {
     return "L not a multiple of 4 from 64 to ASCAN_DEPTH";
   }
+  if (settings.tx_count > config.nch) return "TX_COUNT above NCH";
   if (settings.tx_count >= 1 &&
       settings.tx_first + (settings.tx_count - 1) * settings.tx_stride > config.nch - 1) {
     return "transmit list beyond NCH";

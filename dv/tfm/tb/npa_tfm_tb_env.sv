@@ -553,12 +553,14 @@ package npa_tfm_tb_env_pkg;
 
     // REGISTER PORT DRIVER
     // Returns a response of -1 when a reset cuts the transfer off.
+    // With at_negedge set the caller is already at a falling edge, so the
+    // handshake can complete at the next rising edge.
     task axi_write_raw(input int unsigned addr, input int unsigned data, input bit [3:0] strb,
-                       output int resp);
+                       output int resp, input bit at_negedge = 1'b0);
       bit aw_taken;
       bit w_taken;
       int wait_cycles;
-      @(negedge vif.clk);
+      if (!at_negedge) @(negedge vif.clk);
       vif.awaddr = 12'(addr);
       vif.wdata = data;
       vif.wstrb = strb;

@@ -28,6 +28,7 @@ package npa_tfm_tb_tests_pkg;
         "t_tfm_abort_full": t_tfm_abort_full();
         "t_tfm_abort_drop": t_tfm_abort_drop();
         "t_tfm_abort_process": t_tfm_abort_process();
+        "t_tfm_abort_last_beat": t_tfm_abort_last_beat();
         "t_tfm_period_narrow": t_tfm_period(1'b0);
         "t_tfm_period_wide": t_tfm_period(1'b1);
         "t_tfm_commit_check": t_tfm_commit_check();

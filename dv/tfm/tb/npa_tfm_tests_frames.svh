@@ -282,6 +282,9 @@ task t_tfm_errors();
   wr(RegErr, ErrStrobe);
   rd_expect(RegErr, 0, ErrStrobe);
 
+  // The DC estimates are open after an early strobe until a reset.
+  reset_block();
+
   g = small_grid(2);
   g.tx_count = 0;
   configure(g);

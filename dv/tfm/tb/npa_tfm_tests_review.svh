@@ -110,6 +110,70 @@ task t_tfm_abort_process();
   if (fires != 4 * 3 + 2 * 1 + 2 * 3) fail($sformatf("%0d fires, expected 20", fires));
 endtask
 
+// A command write acted on in cycle x: its handshakes complete in x - 2.
+task command_at(longint x, int unsigned command);
+  int resp;
+  if (cycle >= x - 3) begin
+    fail($sformatf("cycle %0d is too late for a command acted on in %0d", cycle, x));
+    return;
+  end
+  while (cycle < x - 3) @(negedge vif.clk);
+  axi_write_raw(RegCmd, command, 4'hF, resp, 1'b1);
+  if (resp != RespOkay) fail($sformatf("command write answered %0d", resp));
+endtask
+
+// An abort acted on in the cycle before the last beat of a frame is written
+// into the FIFO, in that cycle, and in the last shot's end cycle after it. The
+// write cycle comes from the specification's processing schedule.
+task t_tfm_abort_last_beat();
+  grid_t g;
+  longint row;
+  bring_up();
+  g = small_grid(2);
+  g.nx = 16;
+  g.nz = 2;
+  g.length = 64;
+  g.start = 0;
+  configure(g);
+  set_ctrl(0);
+  row = g.nx > g.pitch_m * (nch - 1) + 1 ? g.nx : g.pitch_m * (nch - 1) + 1;
+
+  for (int offset = -1; offset <= 1; offset++) begin
+    longint closing_before;
+    longint frames_before;
+    longint fire_strobe;
+    longint start;
+    longint first_pixel;
+    longint last_write;
+    wr(RegIrqStatus, 'h3F);
+    wr(RegCntFrames, 0);
+    wr(RegCntDropped, 0);
+    closing_before = closing_seen;
+    frames_before = frames_seen;
+    fire_cycle_log.delete();
+    arm();
+    wait_fires(2);
+    fire_strobe = fire_cycle_log[1] - FireToStrobe;
+    start = fire_strobe + longint'(g.start + g.length - 1 + HilbertDelay) * cps + t_cap(cps);
+    first_pixel = fire_strobe + d_setup(nch) + g.pitch_m * (nch - 1) + 1;
+    if (start > first_pixel) first_pixel = start;
+    last_write = first_pixel + longint'(g.nz - 1) * row + g.nx - 1 + t_proc_last(nch) - 1;
+    command_at(last_write + offset, CmdAbort);
+    wait_cycles(300);
+    drain();
+    if (frames_seen != frames_before + 1) fail($sformatf("abort at %0d of the last beat's write: no frame end on the stream", offset));
+    if (offset < 0 && closing_seen != closing_before + 1) fail("abort before the last beat's write: no closing beat");
+    if (offset >= 0 && closing_seen != closing_before) begin
+      fail($sformatf("abort %0d cycles after the last beat's write: closing beat after a whole frame", offset));
+    end
+    rd_expect(RegCntFrames, 1);
+    rd_expect(RegCntDropped, 0);
+    rd_expect(RegIrqStatus, IrqAbortEnd | IrqFrameEnd, IrqAbortEnd | IrqFrameEnd | IrqDrop);
+    expect_status(StatusArmed | StatusPhase | StatusInFrame, 0, "after the abort");
+  end
+  check_quiet_state();
+endtask
+
 // TF2: the shortest shot period, on a grid narrower than M(NCH-1)+1 or on 256 x 256.
 task t_tfm_period(bit wide);
   grid_t g;
@@ -174,7 +238,7 @@ task t_tfm_commit_check();
   bring_up();
   good = small_grid(2);
   configure(good);
-  for (int rule = 0; rule < 12; rule++) begin
+  for (int rule = 0; rule < 13; rule++) begin
     bad = good;
     case (rule)
       0: bad.length = 66;
@@ -191,6 +255,10 @@ task t_tfm_commit_check();
       end
       9: bad.pitch_m = 3;
       10: bad.pitch_m = 0;
+      11: begin
+        bad.tx_count = nch + 1;
+        bad.tx_stride = 0;
+      end
       default: begin
         bad.tx_first = nch - 2;
         bad.tx_count = 2;

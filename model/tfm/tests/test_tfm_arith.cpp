@@ -259,6 +259,8 @@ void test_grid_check() {
   CHECK(refused([](Settings& s) { s.tx_first = 60; s.tx_count = 3; s.tx_stride = 2; }));
   CHECK(!refused([](Settings& s) { s.tx_first = 59; s.tx_count = 3; s.tx_stride = 2; }));
   CHECK(!refused([](Settings& s) { s.tx_first = 200; s.tx_count = 0; }));
+  CHECK(refused([](Settings& s) { s.tx_first = 5; s.tx_count = 65; s.tx_stride = 0; }));
+  CHECK(!refused([](Settings& s) { s.tx_first = 5; s.tx_count = 64; s.tx_stride = 0; }));
 }
 
 }  // namespace
