@@ -14,7 +14,8 @@ mkdir -p "$work"
 for entry in "$root"/*/; do
   entry="${entry%/}"
   link="$work/$(basename "$entry")"
-  [ -e "$link" ] || [ -L "$link" ] || ln -s "$entry" "$link" 2>/dev/null || true
+  # -T keeps ln from following a link that another run made in the meantime.
+  [ -e "$link" ] || [ -L "$link" ] || ln -sT "$entry" "$link" 2>/dev/null || true
 done
 
 cd "$work"
