@@ -165,48 +165,66 @@ above, by ``make pnr``, except where a bullet says otherwise.
 Layout   Cells        Macros    Open     Router     Setup, WC   Hold, WC    Setup, BC   Hold, BC
          (synthesis)            nets     DRC        (ps)        (ps)        (ps)        (ps)
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
-top      256,109      184       0        0          +177.8      +29.0       +1,229.9    +12.5
+top      282,577      184       0        0          +224.7      +47.7       +1,227.8    +16.9
 dgen     243,425      0         0        0          +168.8      +59.8       +1,200.1    +22.3
 sum      163,469      0         0        0          +228.8      +42.5       +1,215.4    +13.8
-post     135,029      64        0        0          **-8.1**    +43.5       +1,116.6    +16.9
+post     158,710      64        0        0          +190.7      +49.9       +1,372.6    +21.0
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 
-- Every layout routes every net with no router DRC violation. ``top``,
-  ``dgen`` and ``sum`` meet setup and hold at both corners and pass
-  ``check_layout.py``.
-- ``post`` misses setup at WC by 8.1 ps, and ``check_layout.py`` fails it. The
-  path runs from the Hilbert coefficient input ``hilbert_i``, which carries
-  the input delay of a fifth of the period, into a Hilbert product
-  (``u_hilbert.term_q[8][37]``). In the block that input comes from the
-  shadow registers. Before the aperture-gain product was split and the
-  sequencer fix, the same unit met setup by 12.8 ps. Two further attempts
-  registered the coefficients at the head of ``npa_post``: with the Hilbert
-  coefficients and the TCG table copied it missed by 69.8 ps, on a FIR
-  product fed from its port, and with the FIR coefficients copied as well by
-  129.9 ps, inside the TCG gain multiply. The layout of this unit moves by
-  more than 100 ps between small changes, so we kept the RTL without the
-  copies, which gives the best figure. This is a listed miss.
-- The worst hold path of ``top`` at BC ends at a data pin of a delay RAM
-  macro, and that of ``post`` at BC is on the FIR delay line.
-- ``dgen`` and ``sum`` were laid out before the RAM wrapper dropped
-  ``fakeregfile_128x64`` and before the changes of the sequencer and the
-  aperture gain. Neither unit contains a changed module, so their netlists
-  stand. On 8 shared cores ``top`` took about 10 minutes and the units 6 to 13
-  minutes each.
-- The routed netlist of ``post`` is proved equal to its RTL in one step
-  (``golden_x: dont_care``), in about 4 minutes. Those of ``dgen`` and ``sum``
-  were proved earlier, in one step with every value of an x required to agree.
-  Their references hold no x, so the claim is the same.
-- The routed netlist of ``top`` is proved equal to its RTL in the two steps
-  above: ``sync_true.v`` against the RTL in about 12 minutes, and the routed
-  netlist against ``sync_true.v``, register by register, in 26 s, on 8 shared
-  cores. The same job against the routed netlist itself gave no answer after
-  3,600 s on an earlier netlist, and against ``sync_true.v`` with every value
-  of an x required none after 2,400 s.
-- ``make gls`` passes on the default build (783,062 cells, 538 macros). The
-  netlist runs 32,475 cycles in about five minutes. ``make gls-rtl`` passed
-  on the same test before the sequencer and aperture-gain changes. Both stream ``tlast`` outputs are known from the end of
-  reset on.
+- Every layout routes every net with no router DRC violation, meets setup and
+  hold at both corners and passes ``check_layout.py``. No timing exception was
+  added.
+- ``post`` missed setup at WC by 8.1 ps before the FIR and Hilbert products
+  were split, on a path from the Hilbert coefficient input into a whole
+  multiply. Every multiplier pair now reads its own registered copy of its
+  coefficient, and each product is formed as two partial products summed in
+  the next stage (see ``microarchitecture.rst``). The first layout after that
+  change meets setup at WC by 190.7 ps, and the coefficient copies no longer
+  appear among the worst paths. The unit grew by 23,681 cells and the reduced
+  block, which contains it at ``NBEAM`` 1, by 26,468.
+- ``dgen`` and ``sum`` were laid out again on the current RTL. Their figures
+  are the same as before, because synthesis builds the same netlists: at
+  ``NBEAM`` 4 the clamped beam index of the delay generator is the index
+  itself, and no module of ``npa_sum`` changed.
+- On 8 cores shared with other jobs at loads of 10 to 30, the units
+  took 10 to 50 minutes each and ``top`` about an hour with its synthesis.
+
+The worst paths at WC, from the final report (``signoff_paths.rpt``):
+
+=======  ==========  ==========================================  ================================================
+Layout   Check       Start                                       End
+=======  ==========  ==========================================  ================================================
+top      setup       ``u_post.u_fir.tree_q[59][0]``              ``u_post.u_fir.tree_q[61][43]``
+top      hold        ``u_sum.wsum_q[23]``                        ``u_sum.wsum_q[40]``
+dgen     setup       ``slot_tag_i`` (input port)                 ``knot_rd_beam_q[0]``
+dgen     hold        ``g_lane[62].u_lane.delay16_q[2]``          ``g_lane[62].u_lane.phase_q[2]``
+sum      setup       ``win_i`` (input port)                      ``g_lane[34].u_lane.tap_product_q[0][26]``
+sum      hold        ``wsum_q[49]``                              ``wsum_q[66]``
+post     setup       ``u_fir.tree_q[53][0]``                     ``u_fir.tree_q[58][41]``
+post     hold        ``u_hilbert.side_q[0][18]``                 ``u_hilbert.side_q[1][18]``
+=======  ==========  ==========================================  ================================================
+
+At BC the worst setup paths end at a write enable of a gate FIFO macro
+(``top``), ``st1_depth_q[7]`` (``dgen``),
+``g_lane[15].u_lane.tap_product_q[2][30]`` (``sum``) and ``u_tcg.gain_q[14]``
+(``post``). The worst hold paths at BC end at a data pin of a delay RAM macro
+(``top``), ``st2_center_q[10]``, ``g_lane[30].u_lane.weight_q[12]`` and
+``u_hilbert.side_q[6][10]``.
+
+Equivalence results:
+
+- The routed netlists of ``post``, ``dgen`` and ``sum`` are proved equal to
+  their RTL in one step with every x required to agree, in 13, 11 and 20
+  minutes of wall time on the loaded machine. Each was also proved with its x
+  taken as open.
+- The proof of the routed netlist of ``top`` on this RTL had not finished when
+  these figures were taken. The netlist of the previous release was proved in
+  the two steps above, with its x taken as open (``PNR_X_OPEN``).
+- ``make gls-rtl`` passes on the current RTL (32,477 cycles, two more than
+  before, from the two filter cycles). ``make gls`` passed on the netlist of
+  the default build before the filter split (783,062 cells, 538 macros, 32,475
+  cycles in about five minutes) and was not run again. Both stream ``tlast``
+  outputs are known from the end of reset on.
 
 RAM macro pin access
 ~~~~~~~~~~~~~~~~~~~~
