@@ -218,3 +218,40 @@ Known issues
   ``dc_shift_q`` instead, which removes that tree and keeps the estimate
   written two cycles after the strobe. The update can't take a third cycle,
   because at ``CLK_PER_SAMPLE`` 2 the next strobe's subtract needs it.
+
+TFM engine
+----------
+
+``make synth BLOCK=tfm`` synthesizes ``npa_tfm_top`` the same way, flat at
+full size with the same constraints file and the same aim of 97% of the
+period, and writes ``build/<config>/npa_tfm_top_synth.v``. The figures below
+are the default build (NCH 64, CLK_PER_SAMPLE 4, ADC_W 12, ASCAN_DEPTH 2048,
+NPIX_MAX 65536).
+
+====================================  ==================================
+Figure                                Default build
+====================================  ==================================
+Cells                                 777,121
+Flops                                 181,806
+Cell area (um2)                       465,996
+fakeram_256x128 (A-scan banks)        128
+fakeram7_2048x39 (image memory)       48
+fakeregfile_64x64 (output FIFO)       16
+Macros in all                         192
+Worst setup slack, estimate (ps)      +92.5
+Worst setup slack, unbuffered (ps)    -341.0
+====================================  ==================================
+
+- The latest paths by the layout estimate are the receive-weight product of
+  the sum lanes (21 by 11 bits, +92.5 ps) and the delay bank taps of the
+  delay generator, which select among three pitch positions (+99 ps).
+- Before buffering, the same product is the worst path (-341.0 ps), then
+  the abort of the sequencer into the clock enables of the 48 image memory
+  macros (-279.1 ps), which is one flop driving every macro. Layout buffers
+  both. The DC update of the capture lanes follows at -95.2 ps.
+- The whole-netlist estimate meets the clock with 148 ps to spare.
+- The capture lanes hold most of the flops: each keeps a 63-sample Hilbert
+  delay line of 16-bit samples, about a quarter of the capture gates.
+
+The engine has not been placed and routed. ``make pnr`` lays out only the
+beamformer.
