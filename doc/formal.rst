@@ -642,9 +642,9 @@ Property                         Statement
 ``accum_read_write``             cycles earlier, and every such read is written back
 ``accum_read_row``,              rows are read and written in order from row 0, once a shot
 ``accum_write_row``
-``accum_out_shot``,              pixels leave only during the last transmit, in order, at
-``accum_out_pending``,           most eight behind the input, and the grid's last pixel
-``accum_out_end``                leaves last
+``accum_out_shot``,              pixels leave only during the last transmit, at most eight
+``accum_out_pending``,           behind the input, and the grid's last pixel leaves last
+``accum_out_end``
 ``accum_done_shot``,             ``done_o`` comes once a shot, after every pixel was written
 ``accum_done_bound``             or handed on, within eight cycles of the grid's last pixel
 ``img_hold``                     an offered beat stays with the same payload until taken
