@@ -222,7 +222,9 @@ whose full-size shots of 65,536 pixels the coverage counters slow past the time
 limit. Every line it reaches is reached by the small grids of the other tests.
 
 On the default build (``NCH=64 CLK_PER_SAMPLE=4 ADC_W=12 ASCAN_DEPTH=2048
-NPIX_MAX=65536``) all 25 tests passed and were merged. The run took about eight
+NPIX_MAX=65536``) all 25 tests passed and were merged, on the design after the
+output unit learned to leave a frame whole that an abort meets at its last
+beat. The run took about eight
 minutes with ``-j2`` on a shared machine, of which most is the build.
 
 =================================== ================= =================
@@ -239,7 +241,7 @@ File                                Lines             Branches
 ``tfm/npa_tfm_regs_axi.sv``         7/8 (87.5%)       21/22 (95.5%)
 ``tfm/npa_tfm_regs_table.sv``       6/6 (100%)        6/6 (100%)
 ``tfm/npa_tfm_regs_events.sv``      9/9 (100%)        10/10 (100%)
-``tfm/npa_tfm_regs.sv``             36/36 (100%)      43/44 (97.7%)
+``tfm/npa_tfm_regs.sv``             36/36 (100%)      45/46 (97.8%)
 ``tfm/npa_tfm_seq.sv``              34/36 (94.4%)     36/36 (100%)
 ``tfm/npa_tfm_capture_lane.sv``     28/28 (100%)      40/40 (100%)
 ``tfm/npa_tfm_capture.sv``          37/37 (100%)      38/38 (100%)
@@ -249,8 +251,8 @@ File                                Lines             Branches
 ``tfm/npa_tfm_sum_lane.sv``         13/13 (100%)      2/2 (100%)
 ``tfm/npa_tfm_sum.sv``              10/10 (100%)      4/4 (100%)
 ``tfm/npa_tfm_accum.sv``            26/26 (100%)      26/26 (100%)
-``tfm/npa_tfm_out.sv``              28/28 (100%)      32/32 (100%)
-**Total**                           348/351 (99.1%)   369/372 (99.2%)
+``tfm/npa_tfm_out.sv``              28/29 (96.6%)     32/32 (100%)
+**Total**                           348/352 (98.9%)   371/374 (99.2%)
 =================================== ================= =================
 
 The exclusions remove 45 points: the checkers under ```ifndef SYNTHESIS``
@@ -258,12 +260,14 @@ The exclusions remove 45 points: the checkers under ```ifndef SYNTHESIS``
 adder tree (30), the function that forms the reset table of the Hilbert
 coefficients at elaboration (2) and the flush arms of the FIFO (3).
 
-Six points were never reached. The default arms of the slave state and the
+Seven points were never reached. The default arms of the slave state and the
 shot phase need a code that no state uses. The others need these stimuli:
 
 - ``npa_tfm_regs_axi.sv`` line 127, a response held for a cycle by a low
   BREADY or RREADY;
-- ``npa_tfm_regs.sv`` line 506, a write to an overrange register;
+- ``npa_tfm_regs.sv`` line 510, a write to an overrange register;
+- ``npa_tfm_out.sv`` line 274, an abort that reaches the output unit in the
+  two cycles after a frame's last beat was written;
 - ``npa_tfm_seq.sv`` line 219, a frame found empty in setup;
 - ``npa_tfm_dgen.sv`` line 199, a grid whose first lattice position is right of
   element 0 (``X_OFF`` of at least m (NCH - 1) dx).
