@@ -222,9 +222,8 @@ whose full-size shots of 65,536 pixels the coverage counters slow past the time
 limit. Every line it reaches is reached by the small grids of the other tests.
 
 On the default build (``NCH=64 CLK_PER_SAMPLE=4 ADC_W=12 ASCAN_DEPTH=2048
-NPIX_MAX=65536``) all 25 tests passed and were merged, on the design after the
-output unit learned to leave a frame whole that an abort meets at its last
-beat. The run took about eight
+NPIX_MAX=65536``) all 26 tests passed and were merged, with the proof
+checkers of ``formal/tfm/sva.f`` bound. The run took about eight
 minutes with ``-j2`` on a shared machine, of which most is the build.
 
 =================================== ================= =================
@@ -272,6 +271,6 @@ shot phase need a code that no state uses. The others need these stimuli:
 - ``npa_tfm_dgen.sv`` line 199, a grid whose first lattice position is right of
   element 0 (``X_OFF`` of at least m (NCH - 1) dx).
 
-Of the 19 cover properties 17 were reached. ``clear_meets_event_c`` (a clearing
-write to ``ERR`` in the cycle of an event of the same bit) has no test yet, and
-``counter_saturates_c`` needs 2^32 events. Both are listed in the known issues.
+Of the 18 cover properties 17 were reached. ``clear_meets_event_c`` (a clearing
+write to ``ERR`` in the cycle of an event of the same bit) has no test yet and
+is listed in the known issues.

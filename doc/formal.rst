@@ -735,10 +735,8 @@ line, which is now in the test column: m01 (``t_tfm_overrun``), m07
 (``t_tfm_errors``), m11 (``t_tfm_commit_check``), m15 (``t_tfm_wdog``), m22
 (``t_tfm_abort_process``) and m25 (``t_tfm_stall_last``). m22 makes the image
 memory keep taking pixels after an abort, and only ``t_tfm_abort_process``
-aborts a shot while pixels are in the sum pipeline. The full run before that
-test existed gave 20 killed, 7 proved equivalent, 2 waived and m22 surviving.
-With the test, m22 failed it in the simulator (``pixel_window_a``) and the
-original passed, so the table stands at 21 killed, 7 proved and 2 waived.
+aborts a shot while pixels are in the sum pipeline. The last full run gave 21
+killed, 7 proved equivalent and 2 waived, and the target passed.
 
 ``make mutant-proofs BLOCK=tfm`` proves the seven equivalent rows with the rule
 of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``.
