@@ -713,7 +713,7 @@ harness that repeats the unit's own ``fifo_room_a``.
 
 The bound checkers run in every top-level test, because the testbench reads
 ``formal/tfm/sva.f``. At ``NCH`` 16, ``CLK_PER_SAMPLE`` 2, ``ADC_W`` 14,
-``ASCAN_DEPTH`` 512 and ``NPIX_MAX`` 4096 all 26 tests passed in Verilator with
+``ASCAN_DEPTH`` 512 and ``NPIX_MAX`` 4096 all 27 tests passed in Verilator with
 them bound (``make test BLOCK=tfm TB_SIMS=verilator`` at that build).
 
 TFM mutants
