@@ -763,6 +763,6 @@ output miter each give a counterexample.
 Two rows are waived in ``dv/mutants/tfm_waivers.tsv``. m18 removes the done
 pulse that the output unit gives after a frame abort, which only the sequencer
 reads, and the sequencer has left the processing phase by then. m28 adds a loop
-pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which every
+pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which the
 simulator runs as the original, while the proof reads the out-of-range accesses
 differently and finds a difference (``MUTANT_PROOF_IDS=m28``).
