@@ -642,9 +642,9 @@ Property                         Statement
 ``accum_read_write``             cycles earlier, and every such read is written back
 ``accum_read_row``,              rows are read and written in order from row 0, once a shot
 ``accum_write_row``
-``accum_out_shot``,              pixels leave only during the last transmit, in order, at
-``accum_out_pending``,           most eight behind the input, and the grid's last pixel
-``accum_out_end``                leaves last
+``accum_out_shot``,              pixels leave only during the last transmit, at most eight
+``accum_out_pending``,           behind the input, and the grid's last pixel leaves last
+``accum_out_end``
 ``accum_done_shot``,             ``done_o`` comes once a shot, after every pixel was written
 ``accum_done_bound``             or handed on, within eight cycles of the grid's last pixel
 ``img_hold``                     an offered beat stays with the same payload until taken
@@ -713,7 +713,7 @@ harness that repeats the unit's own ``fifo_room_a``.
 
 The bound checkers run in every top-level test, because the testbench reads
 ``formal/tfm/sva.f``. At ``NCH`` 16, ``CLK_PER_SAMPLE`` 2, ``ADC_W`` 14,
-``ASCAN_DEPTH`` 512 and ``NPIX_MAX`` 4096 all 26 tests passed in Verilator with
+``ASCAN_DEPTH`` 512 and ``NPIX_MAX`` 4096 all 27 tests passed in Verilator with
 them bound (``make test BLOCK=tfm TB_SIMS=verilator`` at that build).
 
 TFM mutants
@@ -735,10 +735,8 @@ line, which is now in the test column: m01 (``t_tfm_overrun``), m07
 (``t_tfm_errors``), m11 (``t_tfm_commit_check``), m15 (``t_tfm_wdog``), m22
 (``t_tfm_abort_process``) and m25 (``t_tfm_stall_last``). m22 makes the image
 memory keep taking pixels after an abort, and only ``t_tfm_abort_process``
-aborts a shot while pixels are in the sum pipeline. The full run before that
-test existed gave 20 killed, 7 proved equivalent, 2 waived and m22 surviving.
-With the test, m22 failed it in the simulator (``pixel_window_a``) and the
-original passed, so the table stands at 21 killed, 7 proved and 2 waived.
+aborts a shot while pixels are in the sum pipeline. The last full run gave 21
+killed, 7 proved equivalent and 2 waived, and the target passed.
 
 ``make mutant-proofs BLOCK=tfm`` proves the seven equivalent rows with the rule
 of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``.
@@ -765,6 +763,6 @@ output miter each give a counterexample.
 Two rows are waived in ``dv/mutants/tfm_waivers.tsv``. m18 removes the done
 pulse that the output unit gives after a frame abort, which only the sequencer
 reads, and the sequencer has left the processing phase by then. m28 adds a loop
-pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which every
+pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which the
 simulator runs as the original, while the proof reads the out-of-range accesses
 differently and finds a difference (``MUTANT_PROOF_IDS=m28``).
