@@ -217,9 +217,11 @@ Equivalence results:
   their RTL in one step with every x required to agree, in 13, 11 and 20
   minutes of wall time on the loaded machine. Each was also proved with its x
   taken as open.
-- The proof of the routed netlist of ``top`` on this RTL had not finished when
-  these figures were taken. The netlist of the previous release was proved in
-  the two steps above, with its x taken as open (``PNR_X_OPEN``).
+- The routed netlist of ``top`` on this RTL is not proved. Its first step
+  (``sync_true.v`` against the RTL, with the x taken as open) was stopped after
+  1,560 s of search without an answer, on the machine shared with other jobs.
+  The netlist of the previous release was proved in the two steps above in
+  about 12 minutes. This is a listed open check.
 - ``make gls-rtl`` passes on the current RTL (32,477 cycles, two more than
   before, from the two filter cycles). ``make gls`` passed on the netlist of
   the default build before the filter split (783,062 cells, 538 macros, 32,475
