@@ -357,7 +357,7 @@ were shown, each with its case.
        the output unit also counted it as dropped.
      - The output unit ignores a frame abort in the two cycles after a last
        beat, and the specification states that the frame is complete.
-     - none at the top level yet (listed as a known issue)
+     - t_tfm_abort_last_beat
    * - TF8
      - medium
      - S = 65535, T0 = -2^23, Z0 = 8,197,059, DZ = 65535, NZ = 452. The
