@@ -182,6 +182,11 @@ post     158,710      64        0        0          +190.7      +49.9       +1,3
   change meets setup at WC by 190.7 ps, and the coefficient copies no longer
   appear among the worst paths. The unit grew by 23,681 cells and the reduced
   block, which contains it at ``NBEAM`` 1, by 26,468.
+- ``top`` was laid out before the DC removal and gain trim of each channel
+  moved from ``npa_chan_lane`` into ``npa_chan_trim``, which the TFM engine
+  shares. The logic is the same and the beamformer's tests pass on both, but
+  the register names of that stage differ, and the reduced block has not been
+  laid out or proved again since.
 - ``dgen`` and ``sum`` were laid out again on the current RTL. Their figures
   are the same as before, because synthesis builds the same netlists: at
   ``NBEAM`` 4 the clamped beam index of the delay generator is the index

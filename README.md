@@ -292,7 +292,9 @@ hang.
   nets. The DLY_DEPTH 512 figures date from before the filter products were
   split.
 - The routed netlist of the reduced block is not proved equal to this RTL: the
-  proof was stopped after 1,560 s without an answer. The netlist of the
+  proof was stopped after 1,560 s without an answer. That layout also predates
+  the move of the channel DC and gain stage into the shared `npa_chan_trim`
+  (same logic, other register names). The netlist of the
   previous release was proved with an x of the RTL taken as a value left open
   (`PNR_X_OPEN`), because the proof with every x required to agree gave no
   answer in 2,400 s. The units' routed netlists are proved with every x
