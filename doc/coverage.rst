@@ -61,13 +61,13 @@ names its files and a pattern of source text rather than a line number, so it
 follows the code through edits. A line entry drops the points that start on a
 matching line. A region entry drops every point from a matching ```ifndef`` or
 ``function`` line to its ```else``, ```endif`` or ``endfunction``. The default
-build excludes 61 points:
+build excludes 64 points:
 
 ================================================================= ======
 Group                                                             Points
 ================================================================= ======
-checkers and models under ```ifndef SYNTHESIS``                       16
-macro shape functions of the RAM wrappers, adder tree level count     31
+checkers and models under ```ifndef SYNTHESIS``                       20
+macro shape functions of the RAM wrappers, adder tree level count     30
 flush arms of the FIFO, whose instances all tie ``flush_i`` low        5
 build constants (``WindowStage`` loop, ``NBEAM == 1``)                 3
 default arms of states that use every code of their width              2
@@ -79,14 +79,18 @@ Measured figures
 
 The figures were measured on the default build (``NCH=64 NBEAM=4
 CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 NLAW=256``) with all 48 tests of
-``TB_TESTS`` passing and merged. Both totals are above the 90% bar, and all 53
-cover properties were reached. Four line points and one branch point were
-never reached: the negative saturation of the FIR output and of the RF output
-after TCG, the branch of the reciprocal table check in the aperture gain (a
-constant function, which never fails), and the line points of the two
-empty-sweep disarms of the sequencer (``npa_seq.sv`` lines 277 and 289).
-Verilator reports both arms of those two branches taken but their line points
-not; we did not find out why. ``t_swap_empty`` checks the disarm at the ports.
+``TB_TESTS`` passing and merged, after the filter products were split and the
+channel DC stage moved into ``npa_chan_trim``. Both totals are above the 90%
+bar, and all 55 cover properties were reached. Four line points and three
+branch points were never reached: the negative saturation of the FIR output
+and of the RF output after TCG, the branch of the reciprocal table check in
+the aperture gain (a constant function, which never fails), the clamp of a
+beam index at or above ``NBEAM`` in ``npa_dgen`` and ``npa_dgen_lane`` (no
+beam index reaches it at NBEAM 4, and it keeps reads in range at other
+builds), and the line points of the two empty-sweep disarms of the sequencer
+(``npa_seq.sv`` lines 277 and 289). Verilator reports both arms of those two
+branches taken but their line points not; we did not find out why.
+``t_swap_empty`` checks the disarm at the ports.
 
 =========================== ================= =================
 File                        Lines             Branches
@@ -106,15 +110,16 @@ File                        Lines             Branches
 ``npa_seq_slot.sv``         7/7 (100%)        10/10 (100%)
 ``npa_seq.sv``              29/31 (93.5%)     44/44 (100%)
 ``npa_tx.sv``               9/9 (100%)        8/8 (100%)
-``npa_chan_lane.sv``        18/18 (100%)      26/26 (100%)
+``npa_chan_trim.sv``        11/11 (100%)      12/12 (100%)
+``npa_chan_lane.sv``        9/9 (100%)        14/14 (100%)
 ``npa_chan.sv``             19/19 (100%)      18/18 (100%)
-``npa_dgen_lane.sv``        29/29 (100%)      28/28 (100%)
-``npa_dgen.sv``             45/45 (100%)      48/48 (100%)
+``npa_dgen_lane.sv``        30/30 (100%)      29/30 (96.7%)
+``npa_dgen.sv``             46/46 (100%)      49/50 (98.0%)
 ``npa_sum_lane.sv``         8/8 (100%)        none
 ``npa_adder_tree.sv``       3/3 (100%)        none
 ``npa_sum.sv``              22/22 (100%)      6/6 (100%)
-``npa_post_fir.sv``         23/24 (95.8%)     16/16 (100%)
-``npa_post_hilbert.sv``     28/28 (100%)      20/20 (100%)
+``npa_post_fir.sv``         27/28 (96.4%)     18/18 (100%)
+``npa_post_hilbert.sv``     32/32 (100%)      22/22 (100%)
 ``npa_isqrt.sv``            5/5 (100%)        8/8 (100%)
 ``npa_post_tcg.sv``         31/32 (96.9%)     38/38 (100%)
 ``npa_post_out.sv``         32/32 (100%)      74/74 (100%)
@@ -125,7 +130,7 @@ File                        Lines             Branches
 ``npa_gate_format.sv``      34/34 (100%)      42/42 (100%)
 ``npa_gate.sv``             10/10 (100%)      8/8 (100%)
 ``npa_top.sv``              12/12 (100%)      none
-**Total**                   627/631 (99.4%)   681/682 (99.9%)
+**Total**                   639/643 (99.4%)   687/690 (99.6%)
 =========================== ================= =================
 
 The package files carry no points.
