@@ -255,8 +255,8 @@ File                                Lines             Branches
 ``tfm/npa_tfm_sum_lane.sv``         13/13 (100%)      2/2 (100%)
 ``tfm/npa_tfm_sum.sv``              10/10 (100%)      4/4 (100%)
 ``tfm/npa_tfm_accum.sv``            26/26 (100%)      26/26 (100%)
-``tfm/npa_tfm_out.sv``              28/29 (96.6%)     32/32 (100%)
-**Total**                           348/352 (98.9%)   371/374 (99.2%)
+``tfm/npa_tfm_out.sv``              29/29 (100%)      32/32 (100%)
+**Total**                           349/352 (99.1%)   371/374 (99.2%)
 =================================== ================= =================
 
 The exclusions remove 45 points: the checkers under ```ifndef SYNTHESIS``
@@ -264,14 +264,13 @@ The exclusions remove 45 points: the checkers under ```ifndef SYNTHESIS``
 adder tree (30), the function that forms the reset table of the Hilbert
 coefficients at elaboration (2) and the flush arms of the FIFO (3).
 
-Seven points were never reached. The default arms of the slave state and the
+Six points were never reached, in the run with ``t_tfm_abort_last_beat``,
+which reaches the abort at a frame's last beat. The default arms of the slave state and the
 shot phase need a code that no state uses. The others need these stimuli:
 
 - ``npa_tfm_regs_axi.sv`` line 127, a response held for a cycle by a low
   BREADY or RREADY;
 - ``npa_tfm_regs.sv`` line 510, a write to an overrange register;
-- ``npa_tfm_out.sv`` line 274, an abort that reaches the output unit in the
-  two cycles after a frame's last beat was written;
 - ``npa_tfm_seq.sv`` line 219, a frame found empty in setup;
 - ``npa_tfm_dgen.sv`` line 199, a grid whose first lattice position is right of
   element 0 (``X_OFF`` of at least m (NCH - 1) dx).

@@ -229,7 +229,7 @@ CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096.
 | Frame of 64 transmits, 256 x 256 grid, M = 2, L = 2,048, S = 0 | 64 x (8,192 + 65,536 + 1,024) = 4,784,128 cycles | 4,734,976 cycles (73,984 a shot); frames of 1 and 3 transmits take 73,951 and 221,919 cycles | `make test BLOCK=tfm` (t_tfm_throughput) |
 | Shots at the shortest shot period, narrow grid (NX < M(NCH - 1) + 1) and 256 x 256 | no trigger lost | none lost; shots of 944 and 66,084 cycles against T_SHOT_MIN of 947 and 66,086 | `make test BLOCK=tfm` (t_tfm_period_narrow, t_tfm_period_wide) |
 | Output stall | no pixel lost at any length | none lost, stalls up to 40,000 cycles in a frame | `make test BLOCK=tfm` (t_tfm_stall_last, tfm_holes_wall) |
-| Line and branch coverage of `rtl/npa_tfm.f` | 90% | 98.9% lines, 99.2% branches, 17 of 18 cover points | `make coverage BLOCK=tfm` |
+| Line and branch coverage of `rtl/npa_tfm.f` | 90% | 99.1% lines, 99.2% branches, 17 of 18 cover points | `make coverage BLOCK=tfm` |
 | Formal proofs (image memory schedule, register slave, output framing) | proved or bounded, stated depth | 10 of 10: 5 full proofs, 5 reach tasks | `make formal BLOCK=tfm` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=tfm`, `make mutant-proofs BLOCK=tfm` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +92.5 ps by the synthesis layout estimate (built for 97% of the period), 777,121 cells, 181,806 flops, 192 macros | `make synth BLOCK=tfm` |
@@ -345,7 +345,7 @@ hang.
   has not been run.
 - The cover point `clear_meets_event_c` (a clearing write to ERR in the cycle
   of an event of the same bit) is not reached by any test. The outcome is
-  specified and asserted. Seven line and branch points are not reached either,
+  specified and asserted. Six line and branch points are not reached either,
   each listed in `doc/coverage.rst`, and the coverage run leaves out
   `t_tfm_throughput`, whose full-size shots are too slow with the counters on.
 - The C++ model does not see triggers. It takes a fire that comes within
