@@ -169,7 +169,8 @@ Frame frame_settings(const Scene& scene, const Build& build, const EchoSynth& sy
       {"m", "--m="},         {"fnumber", "--fnumber="}, {"tx", "--tx="},      {"start", "--start="},
       {"length", "--length="}, {"out_shift", "--out-shift="}, {"dc_shift", "--dc-shift="},
       {"fire_width", "--fire-width="}};
-  static const std::set<std::string> own = {"t0", "frames", "rx_weight", "tx_weight", "stall"};
+  static const std::set<std::string> own = {"t0", "frames", "rx_weight", "tx_weight", "stall", "place_seed",
+                                            "place_offset"};
 
   std::ostringstream command;
   command << quote(options.python) << " " << quote(root + "/model/tfm_grid.py") << " --json"
@@ -230,6 +231,37 @@ Frame frame_settings(const Scene& scene, const Build& build, const EchoSynth& sy
   frame.tx_weight = weights(scene.tfm.count("tx_weight") ? scene.tfm.at("tx_weight") : "flat", build.nch,
                             synth.elements());
   return frame;
+}
+
+// PLACEMENT
+void place_points(Scene& scene, const Frame& frame) {
+  const bool seeded = scene.tfm.count("place_seed") > 0;
+  if (!seeded) {
+    if (scene.tfm.count("place_offset")) throw std::runtime_error("tfm.place_offset needs tfm.place_seed");
+    return;
+  }
+  const double largest = scene.tfm.count("place_offset") ? std::stod(scene.tfm.at("place_offset")) : 0.45;
+  if (!(largest >= 0.0 && largest < 0.5)) throw std::runtime_error("tfm.place_offset must lie in [0, 0.5)");
+  const std::string grid = json_object(frame.grid_json, "grid");
+  const double column0 = json_number(grid, "column0_mm");
+  const double row0 = json_number(grid, "row0_mm");
+  const double dx = json_number(grid, "dx_mm");
+  const double dz = json_number(grid, "dz_mm");
+  npa_sim::Random random(std::stoull(scene.tfm.at("place_seed"), nullptr, 0));
+  for (npa_sim::Reflector& reflector : scene.reflectors) {
+    if (reflector.kind != ReflectorKind::kPoint) continue;
+    const long column = std::lround((reflector.x - column0) / dx);
+    const long row = std::lround((reflector.z - row0) / dz);
+    if (column < 0 || column >= frame.nx || row < 0 || row >= frame.nz) {
+      throw std::runtime_error("point " + reflector.label + " lies outside the grid");
+    }
+
+    // Uniform on the scene's own seed, column offset first.
+    const double across = (2.0 * random.uniform() - 1.0) * largest;
+    const double down = (2.0 * random.uniform() - 1.0) * largest;
+    reflector.x = column0 + (double(column) + across) * dx;
+    reflector.z = row0 + (double(row) + down) * dz;
+  }
 }
 
 // RECORDING
@@ -442,8 +474,13 @@ int run(const Options& options) {
   build.depth = NPA_ASCAN_DEPTH;
   build.npix_max = NPA_NPIX_MAX;
   const double fs = scene.sample_rate > 0 ? scene.sample_rate : 384e6 / build.cps;
+
+  // The grid depends on the array and the pulse lag only, so a first echo
+  // model gives it, and the echoes come from a second one with the points placed.
+  const Frame frame = frame_settings(scene, build, EchoSynth(scene, build.nch, build.cps, build.adc_w, fs, scene.seed),
+                                     options, root);
+  place_points(scene, frame);
   EchoSynth synth(scene, build.nch, build.cps, build.adc_w, fs, scene.seed);
-  const Frame frame = frame_settings(scene, build, synth, options, root);
 
   std::cout << "Scene " << scene.name << ": " << scene.reflectors.size() << " reflectors at " << scene.velocity
             << " m/s, grid " << frame.nx << " x " << frame.nz << ", M " << frame.m << ", " << frame.tx_count

@@ -215,8 +215,9 @@ def main():
     failures = 0
     worst = math.inf
     worst_scipy = math.inf
-    located = 0
-    measured = 0
+    points = [reflector for reflector in run.info["reflectors"] if reflector["kind"] == "point"]
+    hits = {}
+    frames_measured = 0
     for frame in range(run.info["frames"]):
         shots = run.fires[frame * run.tx_count: (frame + 1) * run.tx_count]
         path = os.path.join(run.folder, f"image_engine_{frame}.u16")
@@ -226,6 +227,7 @@ def main():
             failures += 1
             continue
         engine = engine.reshape(run.nz, run.nx)
+        frames_measured += 1
 
         # Bit-exact image from the specification, independent of the C++ model.
         exact = run.image(analytic["fixed"], shots, True)
@@ -248,33 +250,44 @@ def main():
         print(f"Frame {frame}: reference peak {peak_db:.1f} dBFS, image error {error:.1f} dB against the "
               f"same algorithm in double precision, {error_scipy:.1f} dB against scipy.signal.hilbert")
 
-        if frame == 0:
-            scale = run.grid["dx_mm"], run.grid["dz_mm"]
-            for reflector in run.info["reflectors"]:
-                if reflector["kind"] != "point":
-                    continue
-                found = run.locate(engine, reflector)
-                measured += 1
-                if found is None:
-                    print(f"Location {reflector['label']}: ({reflector['x']:.2f}, {reflector['z']:.2f}) mm "
-                          f"lies outside the grid: MISS")
-                    continue
-                column, row, peak_column, peak_row, good = found
-                located += good
-                offset = ((peak_column - column) * scale[0], (peak_row - row) * scale[1])
-                print(f"Location {reflector['label']}: ({reflector['x']:.2f}, {reflector['z']:.2f}) mm, nearest "
-                      f"pixel ({column}, {row}), largest ({peak_column}, {peak_row}), off by "
-                      f"({offset[0]:+.2f}, {offset[1]:+.2f}) mm: {'HIT' if good else 'MISS'}")
+        # Every frame is searched, and a point counts as located only when it is
+        # located on each of them.
+        for index, reflector in enumerate(points):
+            label = reflector["label"]
+            found = run.locate(engine, reflector)
+            if found is None:
+                hits[index] = False
+                print(f"Location {label} frame {frame}: ({reflector['x']:.3f}, {reflector['z']:.3f}) mm "
+                      f"lies outside the grid: MISS")
+                continue
+            column, row, peak_column, peak_row, good = found
+            hits[index] = hits.get(index, True) and good
+            reference_good = run.locate(same, reflector)[4]
+            across = (reflector["x"] - run.grid["column0_mm"]) / run.grid["dx_mm"] - column
+            down = (reflector["z"] - run.grid["row0_mm"]) / run.grid["dz_mm"] - row
+            print(f"Location {label} frame {frame}: ({reflector['x']:.3f}, {reflector['z']:.3f}) mm, nearest "
+                  f"pixel ({column}, {row}) offset ({across:+.2f}, {down:+.2f}) steps, largest "
+                  f"({peak_column}, {peak_row}): {'HIT' if good else 'MISS'}, double-precision reference "
+                  f"{'hit' if reference_good else 'miss'}")
 
     if math.isinf(worst):
         print("FAIL: no frame was measured")
         sys.exit(1)
+    # A frame that could not be read leaves its points unmeasured, which is a miss.
+    if frames_measured < run.info["frames"]:
+        hits = {}
+    located = sum(1 for index in range(len(points)) if hits.get(index, False))
+    measured = len(points)
     print(f"tfm-error: {worst:.2f}")
     print(f"tfm-error-scipy: {worst_scipy:.2f}")
     print(f"tfm-loc-count: {located} {measured}")
     print(f"Image error: {worst:.1f} dB below full scale RMS against the double-precision TFM (target 66 dB), "
           f"{worst_scipy:.1f} dB against the scipy.signal.hilbert TFM (for information)")
-    print(f"Location: {located} of {measured} point reflectors peak at their nearest pixel")
+    print(f"Location: {located} of {measured} point reflectors peak at their nearest pixel on all "
+          f"{run.info['frames']} frame(s)")
+    missed = [reflector["label"] for index, reflector in enumerate(points) if not hits.get(index, False)]
+    if missed:
+        print(f"Location missed: {' '.join(missed)}")
     sys.exit(1 if failures else 0)
 
 
