@@ -93,29 +93,32 @@ A TFM scene uses the beamformer's scene format (velocity, pitch, elements,
 ``backwall`` lines) and adds keys that start with ``tfm.``. A scene with any
 ``tfm.`` key needs no law set.
 
-================== ==============================================================
-Key                Meaning
-================== ==============================================================
-``tfm.x``          lateral span in mm, as ``--x``
-``tfm.z``          depth span in mm, as ``--z``
-``tfm.nx``         columns, from the span when left out
-``tfm.nz``         rows
-``tfm.m``          ``PITCH_M``
-``tfm.fnumber``    F-number
-``tfm.tx``         transmit list
-``tfm.start``      S
-``tfm.length``     L
-``tfm.t0``         correction in samples, ``auto`` (the default) for
-                   T_TX / CPS plus the lag of the synthesized pulse
-``tfm.out_shift``  ``OUT_SHIFT``
-``tfm.dc_shift``   ``DC_SHIFT``
-``tfm.fire_width`` ``FIRE_WIDTH``
-``tfm.rx_weight``  ``flat`` (1023) or ``hann``
-``tfm.tx_weight``  ``flat`` or ``hann``
-``tfm.frames``     frames in the run, each armed after the last one ended
-``tfm.stall``      cycles that ``m_img_tready_i`` is held low from the first
-                   beat offered in each frame
-================== ==============================================================
+==================== ==========================================================
+Key                  Meaning
+==================== ==========================================================
+``tfm.x``            lateral span in mm, as ``--x``
+``tfm.z``            depth span in mm, as ``--z``
+``tfm.nx``           columns, from the span when left out
+``tfm.nz``           rows
+``tfm.m``            ``PITCH_M``
+``tfm.fnumber``      F-number
+``tfm.tx``           transmit list
+``tfm.start``        S
+``tfm.length``       L
+``tfm.t0``           correction in samples, ``auto`` (the default) for T_TX /
+                     CPS plus the lag of the synthesized pulse
+``tfm.out_shift``    ``OUT_SHIFT``
+``tfm.dc_shift``     ``DC_SHIFT``
+``tfm.fire_width``   ``FIRE_WIDTH``
+``tfm.rx_weight``    ``flat`` (1023) or ``hann``
+``tfm.tx_weight``    ``flat`` or ``hann``
+``tfm.frames``       frames in the run, each armed after the last one ended
+``tfm.stall``        cycles that ``m_img_tready_i`` is held low from the first
+                     beat offered in each frame
+``tfm.place_seed``   seed of the offsets of the point reflectors from their
+                     pixel centres
+``tfm.place_offset`` largest of these offsets in steps, 0.45 by default
+==================== ==========================================================
 
 The first ``ready`` value is the chance that ``m_img_tready_i`` is high in a
 cycle. A stall longer than the output FIFO takes to fill makes the engine pause
@@ -131,6 +134,13 @@ A run goes through these steps.
    harness sets ``SHOT_PERIOD`` to T_SETUP + CPS + (S + L - 1 + H) CPS +
    NZ T_ROW + 4096, which is longer than any shot while the pipeline constants
    are open.
+#. Each point reflector is moved to the pixel centre nearest the position in
+   the scene file, and then by an offset drawn uniformly from
+   [-``tfm.place_offset``, ``tfm.place_offset``] steps in each axis, column
+   first, in the order of the file. The offsets come from the scene's
+   ``tfm.place_seed`` through the seeded generator of the echo synthesis, so
+   they repeat on every build and compiler. A scene without that key keeps its
+   points where the file puts them. Holes and the back wall are never moved.
 #. Two clock cycles run from the random initial state with the reset released
    and the design's assertions off. Verilator acts on the first fall of
    ``rst_ni`` only once the model has been clocked, so these cycles stand in
@@ -195,12 +205,16 @@ the 63-tap FIR. An image equal to its reference prints 999 dB.
 
 For the location figure, the nearest pixel of a point reflector is found from
 the grid as programmed, and the 5 x 5 pixels centred on it (cut at the grid
-edge) are searched. The reflector is located when the nearest pixel is larger
-than every other pixel of that window. A tie counts as a miss, and so does a
-reflector outside the grid. The target is 95% of the point reflectors of all
-scenes together. Every point reflector in the scenes lies 0.15 of a step from a
-pixel centre in both directions, because one that lies midway between two pixels
-has no nearest pixel and would be located by chance.
+edge) are searched in the engine's image. The reflector is located on a frame
+when the nearest pixel is larger than every other pixel of that window. A tie
+counts as a miss, and so does a reflector outside the grid. Every frame of every
+scene is searched, and a reflector counts as located only when it is located on
+each frame of its scene. The target is 95% of the point reflectors of all scenes
+together. The log gives each reflector's offset from its nearest pixel in steps
+and whether the same-algorithm reference locates it too, which tells a miss of
+the fixed-point arithmetic from a miss of the algorithm on that grid. The
+offsets stop 0.05 of a step short of the midpoint, because a reflector midway
+between two pixels has no nearest pixel and would be located by chance.
 
 The scene test holds the worst scene's error to the target and the sum of the
 location counts to 95%. A miss fails unless ``dv/known_issues.tsv`` has a
@@ -216,6 +230,11 @@ are at -20 dBFS at an element (-14 dBFS in the corner scenes). The pulse is at
 pulse at 192 MHz lies partly below 0.03125 of the sample rate, where the band of
 the default Hilbert table starts, and the SciPy figure of those scenes fell to
 50 dB with it.
+
+The point lines of each scene give pixel centres, and the harness moves every
+point from there by up to 0.45 step in each axis, from the scene's
+``tfm.place_seed`` (7101 to 7107). The depths and places below are those of the
+pixel centres.
 
 =================== ====== ======== ======= === ======== ========= ====== ===========================
 Scene               m/s    Elements Grid    M   Transmit S, L      Points Depth and place
@@ -256,24 +275,80 @@ fire, stream and frame check passed.
 ============================== ============== ================ ============
 Build                          Image error    SciPy reference  Location
 ============================== ============== ================ ============
-default (NCH 64, CPS 4)        91.7 dB worst  76.4 dB worst    65 of 66
-NCH 16, CPS 2, ADC_W 14,       93.0 dB worst  76.5 dB worst    18 of 18
+default (NCH 64, CPS 4)        91.7 dB worst  75.1 dB worst    58 of 66
+NCH 16, CPS 2, ADC_W 14,       93.1 dB worst  75.3 dB worst    18 of 18
 ASCAN_DEPTH 512, NPIX_MAX 4096
 ============================== ============== ================ ============
 
-``make tfm-scene-model BLOCK=tfm`` gives the same figures from the model alone,
-to within 0.2 dB, because the echo synthesis sees the design's fire strobes in
-one run and the harness's schedule in the other.
+The default build misses the location target of 95% (58 of 66 is 87.9%), and
+``dv/known_issues.tsv`` lists it. The corner build meets it. At the default
+build, ``make tfm-scene-model BLOCK=tfm`` gives the same location figure from
+the model alone, and image errors within 0.2 dB of these, because the echo
+synthesis sees the design's fire strobes in one run and the harness's schedule
+in the other.
 
-The missed point is s4 of ``tfm_long_side`` at (39.9, 38.0) mm, 21 mm beside
-the array, whose largest pixel is one column nearer the array and one row
-deeper. The output shift of each scene puts the reference peak between -10 and
--3 dBFS. The worst image error is that of ``tfm_corner_dc``, where the DC
-filter's estimate is floored in the engine and exact in the reference. The
-other scenes are at 104 to 107 dB, far above the target, because the output step
-(4 to 64 image units, at an ``OUT_SHIFT`` of 2 to 6) is much coarser than the
-rounding inside the sum.
+The output shift of each scene puts the reference peak between -10 and -3 dBFS.
+The worst image error is that of ``tfm_corner_dc``, where the DC filter's
+estimate is floored in the engine and exact in the reference. The other scenes
+are at 104 to 107 dB, far above the target, because the output step (4 to 64
+image units, at an ``OUT_SHIFT`` of 2 to 6) is much coarser than the rounding
+inside the sum.
 
-At the default build the eight scenes take about three minutes with four jobs
-on a quiet machine, the longest scene under two minutes. The Verilator build of
+Missed points
+-------------
+
+The eight points below are missed on every frame of their scene. The
+same-algorithm reference misses them too, so none is a fault of the fixed-point
+arithmetic. ``dv/tfm/scipy/npa_tfm_peak.py FOLDER LABEL`` forms the pixels
+around one point from a run's dump with the delays computed exactly in mm, and
+with ``--no-aperture`` it sums every element pair at every pixel. It gives the
+same largest pixel as the engine for all eight, and it also prints the curvature
+of the peak at the point in steps.
+
+========== ================ ============== ======== =====================
+Point      Position (mm)    Offset (steps) Largest  Cause
+========== ================ ============== ======== =====================
+l3         (9.56, 7.68)     (+0.43, +0.44) (+1, 0)  aperture cut
+s4         (40.13, 38.24)   (+0.22, +0.30) (0, +1)  aperture cut
+s8         (19.34, 48.36)   (-0.44, -0.45) (-1, 0)  tilted peak
+s12        (27.06, 59.71)   (+0.44, +0.39) (+1, 0)  tilted peak
+u3         (29.19, 27.16)   (+0.31, +0.42) (0, +1)  tilted peak
+u4         (38.98, 28.31)   (-0.37, -0.05) (-1, +1) tilted peak, aperture
+                                                    cut
+u8         (16.76, 33.30)   (-0.41, -0.40) (0, -1)  tilted peak
+u12        (30.28, 39.33)   (+0.14, +0.36) (0, +1)  tilted peak
+========== ================ ============== ======== =====================
+
+The offset is that of the point from its nearest pixel, and the largest pixel
+is given relative to the nearest one, in columns and rows. l3 is in
+``tfm_long_under``, the s points in ``tfm_long_side`` and the u points in
+``tfm_shear_side``.
+
+* Aperture cut. The F-number admits an element pair to a pixel only within a
+  lateral distance that grows with depth, so neighbouring pixels sum different
+  numbers of pairs, and the image steps at the edge of each set. Near the
+  point, the larger set can outweigh the fall of the peak. l3 and s4 are
+  located when every pair is summed at every pixel.
+* Tilted peak. A point beside the array, or under its edge, sees the aperture
+  from one side, so its peak is narrower along the line to the aperture than
+  across it, and that line is oblique to the grid. The curvature then has a
+  cross term (xz of 0.4 to 1.7 in size, against xx and zz of -0.9 to -5.0),
+  and the pixel nearest in the peak's own shape is a neighbour of the one
+  nearest in mm when the point lies near a corner of its pixel. Opening the
+  aperture does not locate these.
+
+Two changes of the scene settings were tried on the model alone, and neither
+located more points. Opening the aperture fully (``tfm.fnumber = 0``, with the
+output shift raised where the peak would clip) located l3 and s4 but lost l2
+and l4 and three points of ``tfm_corner_shear`` to tilted peaks, whose cross
+term the flat pixels of that scene (0.6 by 0.08 mm) stretch, and located 55 of
+66. Square pixels (the row step set to the column step in every scene with
+points) located 57 of 66. A design change that would help is a soft edge of
+the aperture, a weight that falls over a few elements instead of a cut, which
+removes the step. The tilted peaks belong to the algorithm and the criterion,
+and square pixels did not remove them.
+
+With two cores and four jobs on a busy machine, the eight scenes take about six
+minutes at the default build, the longest scene about four, and the three
+corner scenes about half a minute at the corner build. The Verilator build of
 the design takes about three minutes more.
