@@ -40,24 +40,23 @@ Output delay, max and min   520 ps and 0 ps, every output
 Results
 -------
 
-Both columns are the default build but for ``DLY_DEPTH``. The first column is
-measured by ``make synth``, the second by ``make synth DLY_DEPTH=512``. The
-second column was measured before the filter products were split and has not
-been measured again since.
+Both columns are the default build but for ``DLY_DEPTH``, on the same RTL. The
+first column is measured by ``make synth``, the second by
+``make synth DLY_DEPTH=512``.
 
 ====================================  ===============  ===============
 Figure                                DLY_DEPTH 1024   DLY_DEPTH 512
 ====================================  ===============  ===============
-Cells                                 810,263          776,195
-Flops                                 159,748          153,219
-Cell area (um2)                       576,526          542,712
+Cells                                 810,263          801,309
+Flops                                 159,748          159,610
+Cell area (um2)                       576,526          546,041
 fakeregfile_64x64                     328              200
 fakeram7_256x256                      128              128
 fakeram7_128x64                       80               80
 fakeram7_256x32                       2                2
 Macros in all                         538              410
-Worst setup slack, estimate (ps)      +78.8            +85.5
-Worst setup slack, unbuffered (ps)    -350.3           -337.1
+Worst setup slack, estimate (ps)      +78.8            +51.6
+Worst setup slack, unbuffered (ps)    -350.3           -333.2
 ====================================  ===============  ===============
 
 The macros by RAM are the same in both builds but for the delay RAM.
@@ -129,15 +128,17 @@ tree. ``make synth`` therefore aims at 97% of the period (78 ps), and the
 figures above count against the full period. Both builds meet the clock by the
 estimate. The latest paths are single adder-tree levels of the FIR, which
 synthesis builds as slow ripple adders for area, and the DC estimate update of
-the channel lanes.
+the channel lanes. At ``DLY_DEPTH`` 512 the FIR level comes first as well
+(+51.6 ps), followed by the upper half of the split accumulate in the delay
+generator lanes (+77.1 ps). The paths of the default build:
 
-============================================  ===========================================  ==========
-Start                                         End                                          Slack (ps)
-============================================  ===========================================  ==========
-``u_post.u_fir.tree_q[29][0]``                ``u_post.u_fir.tree_q[46][39]``              +78.8
-``u_chan.mul_valid_q``                        ``u_chan.g_lane[30].u_lane.dc_q[31]``        +84.0
-``u_post.u_fir.tree_q[7][0]``                 ``u_post.u_fir.tree_q[35][39]``              +84.3
-============================================  ===========================================  ==========
+==================================  ==============================================  ==========
+Start                               End                                             Slack (ps)
+==================================  ==============================================  ==========
+``u_post.u_fir.tree_q[29][0]``      ``u_post.u_fir.tree_q[46][39]``                 +78.8
+``u_chan.mul_valid_q``              ``u_chan.g_lane[30].u_lane.u_trim.dc_q[31]``    +84.0
+``u_post.u_fir.tree_q[7][0]``       ``u_post.u_fir.tree_q[35][39]``                 +84.3
+==================================  ==============================================  ==========
 
 The worst unbuffered endpoint of each module, default build:
 
@@ -151,7 +152,7 @@ npa_post_hilbert              ``u_post.u_hilbert.tree_q``             -117.0
 npa_sum_lane                  ``coef_q``                              -86.1
 npa_post_tcg                  ``u_post.u_tcg.gain_q``                 -25.9
 npa_post_norm (``u_norm``)    ``u_post.u_norm.recip_c_q``             -21.3
-npa_chan_lane                 ``gain_q``                              +34.8
+npa_chan_trim (``u_trim``)    ``gain_q``                              +34.8
 ============================  ======================================  ==========
 
 With the coefficient copies beside the multipliers, the FIR and Hilbert
