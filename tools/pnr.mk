@@ -63,6 +63,7 @@ PNR_EQUIV = rm -rf $(1)/in && mkdir -p $(1)/in \
     "report_json: 'report.json'" \
     "log_file: 'eqcheck.log'" \
     "budget_wall_s: $(6)" \
+    "threads: $(NPROC)" \
     > $(1)/job.yaml \
   && cd $(1) && eqcheck --config job.yaml
 
@@ -86,6 +87,7 @@ PNR_EQUIV_PAIRED = rm -rf $(1)/in && mkdir -p $(1)/in \
     "report_json: 'report.json'" \
     "log_file: 'eqcheck.log'" \
     "budget_wall_s: $(5)" \
+    "threads: $(NPROC)" \
     > $(1)/job.yaml \
   && cd $(1) && eqcheck --config job.yaml
 
