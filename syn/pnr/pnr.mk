@@ -15,9 +15,9 @@ PNR_PARAMS_post := NBEAM=4 CLK_PER_SAMPLE=4
 
 # Registers whose outputs drive the clears of the others. The equivalence check
 # wants them to store the same value as in the RTL, while an ASAP7 flip-flop
-# stores the complement. They are rewritten in a copy of the routed netlist,
-# which is proved equal to the RTL and, register by register, to the routed
-# netlist.
+# stores the complement. They are rewritten in a copy of the synthesized
+# netlist, which is proved equal to the RTL and, register by register, to the
+# routed netlist. The first proof needs no layout, so it can run beside it.
 PNR_SYNC_top    := u_reset_sync.meta_q u_reset_sync.sync_q
 
 PNR_CONFIG     := syn/pnr/config.mk
@@ -28,9 +28,7 @@ PNR_ROOT       := $(BUILD_DIR)/layout
 
 # An x of the RTL must agree in every value in the equivalence checks. A layout
 # named here takes it as a value the RTL leaves open instead (see doc/layout.rst).
-# The reduced block stays open, because its proof with every x required to agree
-# gave no answer within 2,400 s.
-PNR_X_OPEN ?= top
+PNR_X_OPEN ?=
 
 # An equivalence check that runs longer than this has no answer and fails.
 PNR_EQUIV_TIME_LIMIT ?= 3600
@@ -40,10 +38,10 @@ PNR_EQUIV_TIME_LIMIT ?= 3600
 pnr: pnr-check pnr-equiv gls
 	@cat $(foreach layout,$(PNR_LAYOUTS),$(PNR_ROOT)/$(layout)/check.txt)
 
-# $(call PNR_ROUTED,layout) and $(call PNR_PROVED,layout), the routed netlist
-# and the netlist that is proved against the RTL
+# $(call PNR_ROUTED,layout) and $(call PNR_COPY,layout), the routed netlist
+# and the copy of the synthesized netlist with true synchronizer flip-flops
 PNR_ROUTED = $(abspath $(PNR_ROOT)/$(1)/flow/results/asap7/$(1)/base/6_final.v)
-PNR_PROVED = $(if $(PNR_SYNC_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/sync_true.v),$(call PNR_ROUTED,$(1)))
+PNR_COPY   = $(abspath $(PNR_ROOT)/$(1)/equiv/sync_true.v)
 
 # $(call PNR_RULES,layout)
 define PNR_RULES
@@ -75,16 +73,30 @@ $(PNR_ROOT)/$(1)/equiv/reference.v: $(RTL_F) $$(PNR_RTL) syn/pnr/pnr.mk
 	$$(call PNR_REFERENCE,$(PNR_TOP_$(1)),$(RTL_F),$$@,$(addprefix -G,$(PNR_PARAMS_$(1)))) \
 	  > $$(@D)/reference.log 2>&1 || { tail -n 20 $$(@D)/reference.log; rm -f $$@; exit 1; }
 
+ifeq ($(PNR_SYNC_$(1)),)
 pnr-equiv-$(1): $(PNR_ROOT)/$(1)/flow.done $(PNR_ROOT)/$(1)/equiv/reference.v
-ifneq ($(PNR_SYNC_$(1)),)
-	python3 syn/pnr/sync_polarity.py $(call PNR_ROUTED,$(1)) $(PNR_ROOT)/$(1)/equiv/sync_true.v $(PNR_SYNC_$(1))
-endif
-	( $$(call PNR_EQUIV,$(PNR_ROOT)/$(1)/equiv,$(PNR_TOP_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/reference.v),$(call PNR_PROVED,$(1)),$(abspath $(PNR_ROOT)/$(1)/synth/stages),$(PNR_EQUIV_TIME_LIMIT),$(filter $(1),$(PNR_X_OPEN))) ) \
+	( $$(call PNR_EQUIV,$(PNR_ROOT)/$(1)/equiv,$(PNR_TOP_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/reference.v),$(call PNR_ROUTED,$(1)),$(abspath $(PNR_ROOT)/$(1)/synth/stages),$(PNR_EQUIV_TIME_LIMIT),$(filter $(1),$(PNR_X_OPEN))) ) \
 	  > $(PNR_ROOT)/$(1)/equiv/run.log 2>&1 \
 	  || { tail -n 20 $(PNR_ROOT)/$(1)/equiv/run.log; echo "$(1): equivalence not proved"; exit 1; }
-ifneq ($(PNR_SYNC_$(1)),)
+else
+$(PNR_ROOT)/$(1)/equiv/sync_true.v: $(PNR_ROOT)/$(1)/synth/$(PNR_TOP_$(1)).v syn/pnr/sync_polarity.py
+	mkdir -p $$(@D)
+	python3 syn/pnr/sync_polarity.py $$< $$@ $(PNR_SYNC_$(1))
+
+# The copy against the RTL, then the routed netlist against the copy.
+$(PNR_ROOT)/$(1)/equiv/rtl.proved: $(PNR_ROOT)/$(1)/equiv/sync_true.v $(PNR_ROOT)/$(1)/equiv/reference.v
+	rm -f $$@
+	( $$(call PNR_EQUIV,$(PNR_ROOT)/$(1)/equiv,$(PNR_TOP_$(1)),$(abspath $(PNR_ROOT)/$(1)/equiv/reference.v),$(call PNR_COPY,$(1)),$(abspath $(PNR_ROOT)/$(1)/synth/stages),$(PNR_EQUIV_TIME_LIMIT),$(filter $(1),$(PNR_X_OPEN))) ) \
+	  > $(PNR_ROOT)/$(1)/equiv/run.log 2>&1 \
+	  || { tail -n 20 $(PNR_ROOT)/$(1)/equiv/run.log; echo "$(1): synthesized netlist not proved equal to the RTL"; exit 1; }
+	touch $$@
+
+.PHONY: pnr-equiv-synth-$(1)
+pnr-equiv-synth-$(1): $(PNR_ROOT)/$(1)/equiv/rtl.proved
+
+pnr-equiv-$(1): $(PNR_ROOT)/$(1)/flow.done $(PNR_ROOT)/$(1)/equiv/rtl.proved
 	mkdir -p $(PNR_ROOT)/$(1)/equiv/paired
-	( $$(call PNR_EQUIV_PAIRED,$(PNR_ROOT)/$(1)/equiv/paired,$(PNR_TOP_$(1)),$(call PNR_PROVED,$(1)),$(call PNR_ROUTED,$(1)),$(PNR_EQUIV_TIME_LIMIT)) ) \
+	( $$(call PNR_EQUIV_PAIRED,$(PNR_ROOT)/$(1)/equiv/paired,$(PNR_TOP_$(1)),$(call PNR_COPY,$(1)),$(call PNR_ROUTED,$(1)),$(PNR_EQUIV_TIME_LIMIT)) ) \
 	  > $(PNR_ROOT)/$(1)/equiv/paired/run.log 2>&1 \
 	  || { tail -n 20 $(PNR_ROOT)/$(1)/equiv/paired/run.log; echo "$(1): equivalence not proved"; exit 1; }
 endif
