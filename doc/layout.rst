@@ -128,32 +128,36 @@ macros.
   multiplexers whose unused inputs no state reaches.
 - A layout listed in ``PNR_X_OPEN`` (``syn/pnr/pnr.mk``) takes an x of the RTL
   as a value left open instead, so what its netlist does there is not checked.
-  Only the reduced block is listed, because its proof with every x required
-  to agree gave no answer within 2,400 s on an earlier netlist.
+  No layout is listed.
 
 The reduced block is proved in two steps. Its clears come from the reset
 synchronizer (``u_reset_sync``), and the check accepts a register that drives
 clears only if it stores the same value as its RTL register. Every ASAP7
 flip-flop stores the complement of its D input, so the two synchronizer
-flip-flops have no such partner. The check of the routed netlist against the
-RTL then falls back to a search without the synthesis stages, which gave no
-answer within 3,600 s. We therefore prove a copy of the netlist in between:
+flip-flops have no such partner, and a check of the netlist against the RTL
+falls back to a search without the synthesis stages, which gave no answer
+within 3,600 s. We therefore prove a copy of the synthesized netlist in
+between:
 
-- ``syn/pnr/sync_polarity.py`` writes ``sync_true.v``, the routed netlist in
-  which the registers listed in ``PNR_SYNC_top`` store their true value. Each
-  gets an inverter before D and one after QN, and its clear and preset pins
-  trade places.
-- ``sync_true.v`` is proved equal to the RTL as described above.
+- ``syn/pnr/sync_polarity.py`` writes ``sync_true.v``, the synthesized netlist
+  in which the registers listed in ``PNR_SYNC_top`` store their true value.
+  Each gets an inverter before D and one after QN, and its clear and preset
+  pins trade places.
+- ``sync_true.v`` is proved equal to the RTL as described above, with the
+  stages of the same synthesis run as hints. This step needs no layout, and
+  ``make pnr-equiv-synth-top`` runs it alone, beside the layout if memory
+  allows.
 - The routed netlist is proved equal to ``sync_true.v`` register by register
   from any power-up state. A register may hold the complement of its partner,
   and both netlists must take their clock and clears through buffers,
   inverters and the synchronizer alone.
 
-The second proof pairs every register and keeps every output and macro pin
-equal from power-up, so the first proof holds for the routed netlist too. The
-units take their clears from ``rst_ni`` and are proved in one step. The results
-of each step stay in ``equiv/`` (and ``equiv/paired/`` for the second step of
-``top``) below the layout's folder.
+The layout buffers, resizes and builds the clock and reset trees but keeps
+every register of the synthesized netlist, so the second proof can pair them.
+It keeps every output and macro pin equal from power-up, so the first proof
+holds for the routed netlist too. The units take their clears from ``rst_ni``
+and are proved in one step. The results of each step stay in ``equiv/`` (and
+``equiv/paired/`` for the second step of ``top``) below the layout's folder.
 
 Results
 -------
@@ -165,7 +169,7 @@ above, by ``make pnr``, except where a bullet says otherwise.
 Layout   Cells        Macros    Open     Router     Setup, WC   Hold, WC    Setup, BC   Hold, BC
          (synthesis)            nets     DRC        (ps)        (ps)        (ps)        (ps)
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
-top      282,577      184       0        0          +224.7      +47.7       +1,227.8    +16.9
+top      282,577      184       0        0          +175.5      +44.7       +1,240.1    +14.5
 dgen     243,425      0         0        0          +168.8      +59.8       +1,200.1    +22.3
 sum      163,469      0         0        0          +228.8      +42.5       +1,215.4    +13.8
 post     158,710      64        0        0          +190.7      +49.9       +1,372.6    +21.0
@@ -182,25 +186,27 @@ post     158,710      64        0        0          +190.7      +49.9       +1,3
   change meets setup at WC by 190.7 ps, and the coefficient copies no longer
   appear among the worst paths. The unit grew by 23,681 cells and the reduced
   block, which contains it at ``NBEAM`` 1, by 26,468.
-- ``top`` was laid out before the DC removal and gain trim of each channel
-  moved from ``npa_chan_lane`` into ``npa_chan_trim``, which the TFM engine
-  shares. The logic is the same and the beamformer's tests pass on both, but
-  the register names of that stage differ, and the reduced block has not been
-  laid out or proved again since.
+- ``top`` was laid out again after the DC removal and gain trim of each
+  channel moved from ``npa_chan_lane`` into ``npa_chan_trim``, which the TFM
+  engine shares. Synthesis gives the same 282,577 cells as before. The worst
+  setup path at WC now runs into the echo power register of ``npa_post``
+  (+175.5 ps, against +224.7 ps in the FIR adder tree before), and the layout
+  holds 846,137 instances with fill and tap cells.
 - ``dgen`` and ``sum`` were laid out again on the current RTL. Their figures
   are the same as before, because synthesis builds the same netlists: at
   ``NBEAM`` 4 the clamped beam index of the delay generator is the index
   itself, and no module of ``npa_sum`` changed.
 - On 8 cores shared with other jobs at loads of 10 to 30, the units
-  took 10 to 50 minutes each and ``top`` about an hour with its synthesis.
+  took 10 to 50 minutes each. At loads of about 50, ``top`` took 1 hour
+  40 minutes with its synthesis.
 
 The worst paths at WC, from the final report (``signoff_paths.rpt``):
 
 =======  ==========  ==========================================  ================================================
 Layout   Check       Start                                       End
 =======  ==========  ==========================================  ================================================
-top      setup       ``u_post.u_fir.tree_q[59][0]``              ``u_post.u_fir.tree_q[61][43]``
-top      hold        ``u_sum.wsum_q[23]``                        ``u_sum.wsum_q[40]``
+top      setup       ``u_post.q_square_q[0]``                    ``u_post.power_q[42]``
+top      hold        ``u_post.u_hilbert.side_q[4][16]``          ``u_post.u_hilbert.side_q[5][16]``
 dgen     setup       ``slot_tag_i`` (input port)                 ``knot_rd_beam_q[0]``
 dgen     hold        ``g_lane[62].u_lane.delay16_q[2]``          ``g_lane[62].u_lane.phase_q[2]``
 sum      setup       ``win_i`` (input port)                      ``g_lane[34].u_lane.tap_product_q[0][26]``
@@ -209,7 +215,7 @@ post     setup       ``u_fir.tree_q[53][0]``                     ``u_fir.tree_q[
 post     hold        ``u_hilbert.side_q[0][18]``                 ``u_hilbert.side_q[1][18]``
 =======  ==========  ==========================================  ================================================
 
-At BC the worst setup paths end at a write enable of a gate FIFO macro
+At BC the worst setup paths end at a write enable of an output FIFO macro
 (``top``), ``st1_depth_q[7]`` (``dgen``),
 ``g_lane[15].u_lane.tap_product_q[2][30]`` (``sum``) and ``u_tcg.gain_q[14]``
 (``post``). The worst hold paths at BC end at a data pin of a delay RAM macro
@@ -222,16 +228,22 @@ Equivalence results:
   their RTL in one step with every x required to agree, in 13, 11 and 20
   minutes of wall time on the loaded machine. Each was also proved with its x
   taken as open.
-- The routed netlist of ``top`` on this RTL is not proved. Its first step
-  (``sync_true.v`` against the RTL, with the x taken as open) was stopped after
-  1,560 s of search without an answer, on the machine shared with other jobs.
-  The netlist of the previous release was proved in the two steps above in
-  about 12 minutes. This is a listed open check.
-- ``make gls-rtl`` passes on the current RTL (32,477 cycles, two more than
-  before, from the two filter cycles). ``make gls`` passed on the netlist of
-  the default build before the filter split (783,062 cells, 538 macros, 32,475
-  cycles in about five minutes) and was not run again. Both stream ``tlast``
-  outputs are known from the end of reset on.
+- The routed netlist of ``top`` on this RTL is proved equal to
+  ``sync_true.v`` register by register in 104 s (1.7 GB).
+- The first step of ``top``, ``sync_true.v`` against the RTL with every x
+  required to agree, ended without an answer when its 3,600 s budget ran out
+  (exit 2, 7.1 GB), so the routed netlist of ``top`` is not proved equal to
+  its RTL. This is a listed open check. The machine ran at a load of about 50,
+  the search had 1,544 s of CPU time in that hour, and the check reports that
+  time ran short while it read the synthesis stages, so the search went on
+  without them. The netlist of the previous release was proved with the x
+  taken as open in about 12 minutes. The proof has not been split by
+  hierarchy.
+- ``make gls`` passes on the synthesized netlist of the current RTL (810,263
+  cells, 538 macros) after 32,477 cycles, the count that ``make gls-rtl``
+  gives on the RTL. Every control output, both stream ``tlast`` outputs
+  included, is known from the end of reset on. The simulation took 38 minutes
+  of wall time on the loaded machine, against about five alone.
 
 RAM macro pin access
 ~~~~~~~~~~~~~~~~~~~~
