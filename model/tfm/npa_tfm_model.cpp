@@ -464,19 +464,24 @@ void Model::fire(int element, int64_t fire_index) {
     problems_.push_back("fire while the previous shot is still capturing");
     return;
   }
-  Frame& frame = open_frame();
   trigger_pending_ = false;
-  const int expected = tx_element(frame.settings, tx_position_);
+  open_frame();
+  begin_shot(tx_position_, fire_index);
+  const int expected = tx_element(frames_.back().settings, tx_position_);
   if (element != expected) {
     std::ostringstream text;
     text << "transmit " << tx_position_ << " fired element " << element << ", expected " << expected;
     problems_.push_back(text.str());
   }
   count(&cnt_shots_);
+}
 
+void Model::begin_shot(int position, int64_t fire_index) {
+  Frame& frame = frames_.back();
+  tx_position_ = position;
   const Settings& settings = frame.settings;
   capture_ = Capture{};
-  capture_.element = expected;
+  capture_.element = tx_element(settings, position);
   capture_.fire_index = fire_index;
   capture_.samples.assign(static_cast<size_t>(config_.nch) * settings.length, Analytic{});
   shot_open_ = true;
@@ -523,6 +528,32 @@ void Model::finish_shot() {
   close_frame();
 }
 
+bool Model::commit_shadow() {
+  if (!check_grid(config_, shadow_).empty()) return false;
+  active_ = shadow_;
+  return true;
+}
+
+void Model::begin_frame() {
+  in_frame_ = false;
+  open_frame();
+}
+
+void Model::end_frame_early(size_t prefix) {
+  shot_open_ = false;
+  in_frame_ = false;
+  tx_position_ = 0;
+  if (frames_.empty()) return;
+  if (prefix == 0) {
+    ++frames_dropped_;
+    frames_.pop_back();
+    if (frames_.empty()) stream_position_ = 0;
+    return;
+  }
+  frames_.back().cut = true;
+  frames_.back().prefix = prefix;
+}
+
 void Model::close_frame() {
   Frame& frame = frames_.back();
   frame.pixels.resize(frame.sums.i.size());
@@ -533,6 +564,7 @@ void Model::close_frame() {
   frame.complete = true;
   in_frame_ = false;
   tx_position_ = 0;
+  if (cycle_mode_) return;
   if (!(ctrl_ & kCtrlContinuous) || disarm_at_end_) armed_ = false;
   disarm_at_end_ = false;
   if (commit_pending_) commit_now();
@@ -598,6 +630,23 @@ BeatCheck Model::check_beat(const Beat& seen, Beat* expected, std::string* reaso
     }
 
     // A cut frame shows a prefix of its beats, then a closing beat, or nothing.
+    if (frame.prefix != kAnyPrefix) {
+      const bool closing_due = stream_position_ >= frame.prefix;
+      *expected = closing_due ? closing : frame.beats[stream_position_];
+      const bool match = same_beat(seen, *expected);
+      if (!match) {
+        std::ostringstream text;
+        text << "cut frame " << frame.number << " beat " << stream_position_ << " of a prefix of "
+             << frame.prefix;
+        *reason = text.str();
+      }
+      if (closing_due) {
+        resolve_front(false);
+      } else {
+        ++stream_position_;
+      }
+      return match ? BeatCheck::kMatch : BeatCheck::kMismatch;
+    }
     if (closing_beat(seen) && stream_position_ > 0) {
       *expected = seen;
       resolve_front(false);
@@ -639,7 +688,9 @@ int Model::beats_outstanding() const {
   for (const Frame& frame : frames_) {
     const size_t position = front ? stream_position_ : 0;
     front = false;
-    if (frame.cut) {
+    if (frame.cut && frame.prefix != kAnyPrefix) {
+      outstanding += static_cast<int>(frame.prefix + 1 - position);
+    } else if (frame.cut) {
       if (position > 0) outstanding += 1;
     } else if (frame.complete) {
       outstanding += static_cast<int>(frame.beats.size() - position);

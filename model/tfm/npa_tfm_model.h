@@ -214,6 +214,8 @@ struct Beat {
 std::vector<Beat> frame_beats(const Settings& settings, const std::vector<uint16_t>& pixels,
                               bool overrange);
 
+constexpr size_t kAnyPrefix = static_cast<size_t>(-1);
+
 // A frame as the model predicts it.
 struct Frame {
   uint64_t number = 0;
@@ -223,6 +225,7 @@ struct Frame {
   std::vector<Beat> beats;
   bool overrange = false;
   bool cut = false;          // ended early, so a prefix and a closing beat or nothing
+  size_t prefix = kAnyPrefix;  // beats before the closing beat of a cut frame, when known
   bool complete = false;     // every transmit captured
 };
 
@@ -288,6 +291,22 @@ class Model {
 
   // Faults of the event sequence seen by the model (an unexpected fire, for example).
   const std::vector<std::string>& problems() const { return problems_; }
+  void add_problem(const std::string& text) { problems_.push_back(text); }
+
+  // DATA PATH UNDER A CYCLE MODEL
+  // The cycle model owns arming, commits and the timing of shots and frames, and
+  // drives the data path through these calls only.
+  void enable_cycle_mode() { cycle_mode_ = true; }
+  // Applies the shadowed settings when they pass the grid check.
+  bool commit_shadow();
+  // A frame starts on the active settings.
+  void begin_frame();
+  // Transmit position of the current frame fired on the strobe of fire_index.
+  void begin_shot(int position, int64_t fire_index);
+  // The frame in progress ends early: dropped with no beat written, else cut
+  // after the given number of beats (kAnyPrefix when not known).
+  void end_frame_early(size_t prefix);
+  bool capture_open() const { return shot_open_; }
 
  private:
   void commit_now();
@@ -351,6 +370,7 @@ class Model {
   uint64_t frames_dropped_ = 0;
 
   std::vector<std::string> problems_;
+  bool cycle_mode_ = false;
 };
 
 }  // namespace npa_tfm
