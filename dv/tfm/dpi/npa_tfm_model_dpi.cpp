@@ -4,19 +4,21 @@
 #include <exception>
 #include <string>
 
-#include "npa_tfm_model.h"
+#include "npa_tfm_cycle.h"
 
 namespace {
 
 constexpr int kPortChannels = 128;
 
-npa_tfm::Model* model_of(void* handle, const char* caller) {
+npa_tfm::CycleModel* cycle_of(void* handle, const char* caller) {
   if (handle == nullptr) {
     std::fprintf(stderr, "npa_tfm_model: %s called without a model\n", caller);
     std::abort();
   }
-  return static_cast<npa_tfm::Model*>(handle);
+  return static_cast<npa_tfm::CycleModel*>(handle);
 }
+
+npa_tfm::Model* model_of(void* handle, const char* caller) { return &cycle_of(handle, caller)->data(); }
 
 // Exceptions must not cross into the simulator, so a model fault stops the run here.
 template <typename Body>
@@ -45,56 +47,50 @@ void* npa_tfm_model_new(int nch, int cps, int adc_w, int ascan_depth, int npix_m
     std::fprintf(stderr, "npa_tfm_model_new: %s\n", problem.empty() ? "NCH above 128" : problem.c_str());
     return nullptr;
   }
-  return new npa_tfm::Model(config);
+  return new npa_tfm::CycleModel(config);
 }
 
-void npa_tfm_model_free(void* m) { delete static_cast<npa_tfm::Model*>(m); }
+void npa_tfm_model_free(void* m) { delete static_cast<npa_tfm::CycleModel*>(m); }
 
-void npa_tfm_model_reset(void* m) { model_of(m, "npa_tfm_model_reset")->reset(); }
+void npa_tfm_model_reset(void* m) { cycle_of(m, "npa_tfm_model_reset")->reset(); }
 
-// REGISTER PORT
-int npa_tfm_model_axi_write(void* m, int addr, int data, int strb) {
-  npa_tfm::Model* model = model_of(m, "npa_tfm_model_axi_write");
-  return guarded("npa_tfm_model_axi_write", [&] {
-    return model->axi_write(static_cast<uint32_t>(addr), static_cast<uint32_t>(data),
-                            static_cast<uint32_t>(strb));
-  });
+// ONE CYCLE
+// The write and the read are those that the block serves in this cycle.
+void npa_tfm_model_step(void* m, int strobe, const int* adc, const int* ovr, int trig, int beat_taken,
+                        int closing_taken, int write, int write_addr, int write_data, int write_strb,
+                        int read, int read_addr, int* read_resp, int* read_data, int* read_known,
+                        int* write_resp) {
+  npa_tfm::CycleModel* model = cycle_of(m, "npa_tfm_model_step");
+  npa_tfm::CycleInputs in;
+  in.strobe = strobe != 0;
+  in.adc = adc;
+  in.ovr = ovr;
+  in.trig = trig != 0;
+  in.beat_taken = beat_taken != 0;
+  in.closing_taken = closing_taken != 0;
+  in.write = write != 0;
+  in.write_addr = static_cast<uint32_t>(write_addr);
+  in.write_data = static_cast<uint32_t>(write_data);
+  in.write_strb = static_cast<uint32_t>(write_strb);
+  in.read = read != 0;
+  in.read_addr = static_cast<uint32_t>(read_addr);
+  npa_tfm::ReadResult result;
+  int resp = npa_tfm::kRespOkay;
+  guarded("npa_tfm_model_step", [&] { model->step(in, &result, &resp); });
+  *read_resp = result.resp;
+  *read_data = static_cast<int>(result.data);
+  *read_known = static_cast<int>(result.known);
+  *write_resp = resp;
 }
 
-// Output arguments are always written, because the simulator copies them back on every call.
-int npa_tfm_model_axi_read(void* m, int addr, int* data) {
-  npa_tfm::Model* model = model_of(m, "npa_tfm_model_axi_read");
-  uint32_t value = 0;
-  const int resp = guarded("npa_tfm_model_axi_read",
-                           [&] { return model->axi_read(static_cast<uint32_t>(addr), &value); });
-  *data = static_cast<int>(value);
-  return resp;
-}
+// Outputs of the cycle after the last step
+int npa_tfm_model_fire_element(void* m) { return cycle_of(m, "npa_tfm_model_fire_element")->fire_element(); }
 
-// ADC AND PULSER
-void npa_tfm_model_strobe(void* m, const int* adc, const int* ovr) {
-  npa_tfm::Model* model = model_of(m, "npa_tfm_model_strobe");
-  guarded("npa_tfm_model_strobe", [&] { model->strobe(adc, ovr); });
-}
+int npa_tfm_model_trig_out(void* m) { return cycle_of(m, "npa_tfm_model_trig_out")->trig_out() ? 1 : 0; }
 
-void npa_tfm_model_fire(void* m, int element, long long fire_index) {
-  npa_tfm::Model* model = model_of(m, "npa_tfm_model_fire");
-  guarded("npa_tfm_model_fire", [&] { model->fire(element, fire_index); });
-}
+int npa_tfm_model_exact(void* m) { return cycle_of(m, "npa_tfm_model_exact")->exact() ? 1 : 0; }
 
-void npa_tfm_model_trigger_accepted(void* m) {
-  model_of(m, "npa_tfm_model_trigger_accepted")->trigger_accepted();
-}
-
-void npa_tfm_model_trigger_lost(void* m) { model_of(m, "npa_tfm_model_trigger_lost")->trigger_lost(); }
-
-void npa_tfm_model_strobe_too_soon(void* m) {
-  model_of(m, "npa_tfm_model_strobe_too_soon")->strobe_too_soon();
-}
-
-void npa_tfm_model_end_early(void* m, int watchdog) {
-  model_of(m, "npa_tfm_model_end_early")->end_early(watchdog != 0);
-}
+void npa_tfm_model_resync(void* m) { cycle_of(m, "npa_tfm_model_resync")->resync(); }
 
 void npa_tfm_model_settle(void* m) { model_of(m, "npa_tfm_model_settle")->settle(); }
 
@@ -127,15 +123,13 @@ int npa_tfm_model_beats_outstanding(void* m) {
 }
 
 // STATE
-int npa_tfm_model_armed(void* m) { return model_of(m, "npa_tfm_model_armed")->armed() ? 1 : 0; }
+int npa_tfm_model_armed(void* m) { return cycle_of(m, "npa_tfm_model_armed")->armed() ? 1 : 0; }
 
-int npa_tfm_model_in_frame(void* m) { return model_of(m, "npa_tfm_model_in_frame")->in_frame() ? 1 : 0; }
+int npa_tfm_model_in_frame(void* m) { return cycle_of(m, "npa_tfm_model_in_frame")->in_frame() ? 1 : 0; }
 
-int npa_tfm_model_irq(void* m) { return model_of(m, "npa_tfm_model_irq")->irq() ? 1 : 0; }
+int npa_tfm_model_irq(void* m) { return cycle_of(m, "npa_tfm_model_irq")->irq() ? 1 : 0; }
 
-int npa_tfm_model_tx_position(void* m) { return model_of(m, "npa_tfm_model_tx_position")->tx_position(); }
-
-long long npa_tfm_model_wall_index(void* m) { return model_of(m, "npa_tfm_model_wall_index")->wall_index(); }
+long long npa_tfm_model_wall_index(void* m) { return cycle_of(m, "npa_tfm_model_wall_index")->wall_index(); }
 
 int npa_tfm_model_frames_closed(void* m) {
   return static_cast<int>(model_of(m, "npa_tfm_model_frames_closed")->frames_closed());

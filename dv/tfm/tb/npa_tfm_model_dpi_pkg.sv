@@ -12,37 +12,30 @@ package npa_tfm_model_dpi_pkg;
   import "DPI-C" function void npa_tfm_model_free(input chandle m);
   import "DPI-C" function void npa_tfm_model_reset(input chandle m);
 
-  // REGISTER PORT
-  import "DPI-C" function int npa_tfm_model_axi_write(
+  // ONE CYCLE
+  import "DPI-C" function void npa_tfm_model_step(
     input chandle m,
-    input int addr,
-    input int data,
-    input int strb
-  );
-  import "DPI-C" function int npa_tfm_model_axi_read(
-    input chandle m,
-    input int addr,
-    output int data
-  );
-
-  // ADC AND PULSER
-  import "DPI-C" function void npa_tfm_model_strobe(
-    input chandle m,
+    input int strobe,
     input int adc[128],
-    input int ovr[128]
+    input int ovr[128],
+    input int trig,
+    input int beat_taken,
+    input int closing_taken,
+    input int write,
+    input int write_addr,
+    input int write_data,
+    input int write_strb,
+    input int read,
+    input int read_addr,
+    output int read_resp,
+    output int read_data,
+    output int read_known,
+    output int write_resp
   );
-  import "DPI-C" function void npa_tfm_model_fire(
-    input chandle m,
-    input int element,
-    input longint fire_index
-  );
-  import "DPI-C" function void npa_tfm_model_trigger_accepted(input chandle m);
-  import "DPI-C" function void npa_tfm_model_trigger_lost(input chandle m);
-  import "DPI-C" function void npa_tfm_model_strobe_too_soon(input chandle m);
-  import "DPI-C" function void npa_tfm_model_end_early(
-    input chandle m,
-    input int watchdog
-  );
+  import "DPI-C" function int npa_tfm_model_fire_element(input chandle m);
+  import "DPI-C" function int npa_tfm_model_trig_out(input chandle m);
+  import "DPI-C" function int npa_tfm_model_exact(input chandle m);
+  import "DPI-C" function void npa_tfm_model_resync(input chandle m);
   import "DPI-C" function void npa_tfm_model_settle(input chandle m);
 
   // IMAGE STREAM
@@ -63,7 +56,6 @@ package npa_tfm_model_dpi_pkg;
   import "DPI-C" function int npa_tfm_model_armed(input chandle m);
   import "DPI-C" function int npa_tfm_model_in_frame(input chandle m);
   import "DPI-C" function int npa_tfm_model_irq(input chandle m);
-  import "DPI-C" function int npa_tfm_model_tx_position(input chandle m);
   import "DPI-C" function longint npa_tfm_model_wall_index(input chandle m);
   import "DPI-C" function int npa_tfm_model_frames_closed(input chandle m);
   import "DPI-C" function int npa_tfm_model_frames_dropped(input chandle m);

@@ -197,6 +197,23 @@ package npa_tfm_tb_env_pkg;
     int read_resp_model;
     int axi_skew;
 
+    // Inputs of the cycle before, which the model steps one cycle behind the
+    // monitor, once the served write or read of that cycle is known
+    bit step_valid;
+    bit step_strobe;
+    int step_adc[128];
+    int step_ovr[128];
+    bit step_trig;
+    bit step_beat;
+    bit step_closing;
+    longint reads_checked;
+    longint cycles_compared;
+
+    // Reads at random times from a process of their own
+    bit reader_run;
+    bit reader_busy;
+    int reader_gap;
+
     int errors;
     longint cycle_limit;
 
@@ -268,6 +285,7 @@ package npa_tfm_tb_env_pkg;
       bvalid_q = 1'b0;
       rvalid_q = 1'b0;
       beats_in_frame = 0;
+      step_valid = 1'b0;
       for (int c = 0; c < MaxNch; c++) arrival[c] = -1000;
       grid = default_grid();
       active = grid;
@@ -297,11 +315,11 @@ package npa_tfm_tb_env_pkg;
     endtask
 
     // MONITOR
-    // Runs at every rising edge on the values of the cycle just ended. A strobe
-    // goes to the model ahead of a register access of the same cycle.
+    // Runs at every rising edge on the values of the cycle just ended. The model
+    // steps through the cycle before, whose served write and read show by the
+    // BVALID and RVALID that rise in this one, and then predicts this cycle's
+    // outputs.
     function void monitor_cycle();
-      int adc[128];
-      int ovr[128];
       bit accepted;
       cycle++;
       if (cycle > cycle_limit) $fatal(1, "%s: time-out after %0d cycles", test_name, cycle);
@@ -312,30 +330,103 @@ package npa_tfm_tb_env_pkg;
           clear_state();
         end
         accepted_edges = 0;
+        step_valid = 1'b0;
       end
       accepted = vif.rst_n && vif.reset_edges >= 2;
       if (!accepted) return;
       accepted_edges++;
 
+      monitor_axi();
+      step_model();
+      monitor_axi_after();
+      compare_outputs();
+
       // ADC port
       strobe_wall[cycle % 16] = -1;
-      if (vif.adc_strobe === 1'b1) begin
-        if (cycle - last_strobe_cycle < cps) npa_tfm_model_strobe_too_soon(model);
+      step_strobe = vif.adc_strobe === 1'b1;
+      if (step_strobe) begin
         for (int c = 0; c < 128; c++) begin
-          adc[c] = c < nch ? int'(vif.adc_data[c]) & ((1 << adc_w) - 1) : 0;
-          ovr[c] = c < nch ? int'(vif.adc_ovr[c]) : 0;
+          step_adc[c] = c < nch ? int'(vif.adc_data[c]) & ((1 << adc_w) - 1) : 0;
+          step_ovr[c] = c < nch ? int'(vif.adc_ovr[c]) : 0;
         end
-        npa_tfm_model_strobe(model, adc, ovr);
         strobe_wall[cycle % 16] = wall;
         last_strobe_cycle = cycle;
         wall++;
       end
+      step_trig = vif.trig_in === 1'b1;
+      step_beat = vif.img_tvalid === 1'b1 && vif.img_tready === 1'b1;
+      step_closing = step_beat && int'(vif.img_tuser) == UserTruncated && vif.img_tdata == '0 &&
+                     vif.img_tlast === 1'b1;
+      step_valid = 1'b1;
 
       monitor_pulser();
       monitor_stream();
-      monitor_axi();
     endfunction
 
+    // One model cycle for the cycle before, with the write and read it served
+    function void step_model();
+      bit write;
+      bit read;
+      int read_resp;
+      int read_data;
+      int read_known;
+      int write_resp;
+      write = vif.bvalid === 1'b1 && !bvalid_q && aw_done && w_done;
+      read = vif.rvalid === 1'b1 && !rvalid_q && ar_done;
+      if (!step_valid) begin
+        if (write || read) fail("a write or read served in the first cycle after reset");
+        return;
+      end
+      npa_tfm_model_step(model, int'(step_strobe), step_adc, step_ovr, int'(step_trig),
+                         int'(step_beat), int'(step_closing), int'(write), int'(aw_addr),
+                         int'(w_data), int'(w_strb), int'(read), int'(ar_addr), read_resp,
+                         read_data, read_known, write_resp);
+      if (write) begin
+        write_resp_model = write_resp;
+        if (int'(vif.bresp) != write_resp) begin
+          fail($sformatf("write %h data %h strobes %b: expected BRESP %0d, seen %0d", aw_addr,
+                         w_data, w_strb, write_resp, vif.bresp));
+        end
+      end
+      if (read) begin
+        int unsigned known;
+        int unsigned expected;
+        known = read_known;
+        expected = read_data;
+        read_data_model = read_data;
+        read_resp_model = read_resp;
+        reads_checked++;
+        if (int'(vif.rresp) != read_resp) begin
+          fail($sformatf("read %h: expected RRESP %0d, seen %0d", ar_addr, read_resp, vif.rresp));
+        end
+        if ((vif.rdata & known) != (expected & known)) begin
+          fail($sformatf("read %h served in cycle %0d: expected %h, seen %h (bits compared %h)",
+                         ar_addr, cycle - 1, expected & known, vif.rdata & known, known));
+        end
+      end
+    endfunction
+
+    // Pulser, trigger out and interrupt, every cycle while the model's timing holds
+    function void compare_outputs();
+      logic [MaxNch-1:0] expected_fire;
+      int element;
+      if (npa_tfm_model_exact(model) == 0) return;
+      cycles_compared++;
+      element = npa_tfm_model_fire_element(model);
+      expected_fire = '0;
+      if (element >= 0) expected_fire[element] = 1'b1;
+      if (vif.fire !== expected_fire) begin
+        fail($sformatf("fire_o %h, expected %h", vif.fire, expected_fire));
+      end
+      if (vif.trig_out !== 1'(npa_tfm_model_trig_out(model))) begin
+        fail($sformatf("trig_o %b, expected %0d", vif.trig_out, npa_tfm_model_trig_out(model)));
+      end
+      if (vif.irq !== 1'(npa_tfm_model_irq(model))) begin
+        fail($sformatf("irq_o %b, expected %0d", vif.irq, npa_tfm_model_irq(model)));
+      end
+    endfunction
+
+    // The echo follows each fire seen at the port.
     function void monitor_pulser();
       logic [MaxNch-1:0] now;
       now = vif.fire;
@@ -345,37 +436,16 @@ package npa_tfm_tb_env_pkg;
         for (int c = 0; c < nch; c++) if (now[c]) fire_element = c;
         fire_index = strobe_wall[(cycle - FireToStrobe) % 16];
         fire_start = cycle;
-        fire_cycles = 0;
         fires++;
         fire_cycle_log.push_back(cycle);
         if (fire_index < 0) begin
           fail($sformatf("element %0d fired with no strobe %0d cycles before", fire_element,
                          FireToStrobe));
         end else begin
-          npa_tfm_model_fire(model, fire_element, fire_index);
           place_echo(fire_element, fire_index);
         end
       end
-      if (now != '0) begin
-        fire_cycles++;
-        if (now != fire_q && fire_q != '0) fail("the firing element changed within one fire");
-      end
-      if (now == '0 && fire_q != '0 && fire_cycles != active.fire_width) begin
-        fail($sformatf("fire lasted %0d cycles, FIRE_WIDTH %0d", fire_cycles, active.fire_width));
-      end
       fire_q = now;
-
-      // Trigger out follows the fire for 16 cycles when enabled.
-      if (fire_start >= 0) begin
-        bit expected;
-        expected = (ctrl & CtrlTrigOutEn) != 0 && cycle - fire_start < TrigOutCycles;
-        if (vif.trig_out !== expected) begin
-          fail($sformatf("trig_o %b, expected %b at %0d cycles after the fire", vif.trig_out,
-                         expected, cycle - fire_start));
-        end
-      end else if (vif.trig_out !== 1'b0) begin
-        fail("trig_o high with no fire");
-      end
       if (vif.trig_in === 1'b1 && !trig_q) trig_in_cycle = cycle;
       trig_q = vif.trig_in === 1'b1;
     endfunction
@@ -409,9 +479,24 @@ package npa_tfm_tb_env_pkg;
       end
     endfunction
 
-    // A write reaches the model in the cycle its BVALID rises, a read in the
-    // cycle its RVALID rises.
+    // Handshakes of the register port. The write or read that a rising BVALID
+    // or RVALID shows was served in the cycle before.
     function void monitor_axi();
+      if (vif.bvalid === 1'b1 && !bvalid_q && !(aw_done && w_done)) begin
+        fail("BVALID with no write address and data taken");
+      end
+      if (vif.rvalid === 1'b1 && !rvalid_q && !ar_done) fail("RVALID with no read address taken");
+    endfunction
+
+    // Runs after the model step of the cycle.
+    function void monitor_axi_after();
+      if (vif.bvalid === 1'b1 && !bvalid_q) begin
+        aw_done = 1'b0;
+        w_done = 1'b0;
+      end
+      bvalid_q = vif.bvalid === 1'b1 && vif.bready !== 1'b1;
+      if (vif.rvalid === 1'b1 && !rvalid_q) ar_done = 1'b0;
+      rvalid_q = vif.rvalid === 1'b1 && vif.rready !== 1'b1;
       if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
         if (aw_done) fail("a second write address taken before the first write was served");
         aw_addr = int'(vif.awaddr);
@@ -423,36 +508,10 @@ package npa_tfm_tb_env_pkg;
         w_strb = vif.wstrb;
         w_done = 1'b1;
       end
-      if (vif.bvalid === 1'b1 && !bvalid_q) begin
-        if (!(aw_done && w_done)) begin
-          fail("BVALID with no write address and data taken");
-        end else begin
-          write_resp_model = npa_tfm_model_axi_write(model, int'(aw_addr), int'(w_data), int'(w_strb));
-          if (int'(vif.bresp) != write_resp_model) begin
-            fail($sformatf("write %h data %h strobes %b: expected BRESP %0d, seen %0d", aw_addr,
-                           w_data, w_strb, write_resp_model, vif.bresp));
-          end
-        end
-        aw_done = 1'b0;
-        w_done = 1'b0;
-      end
-      bvalid_q = vif.bvalid === 1'b1 && vif.bready !== 1'b1;
       if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
         ar_addr = int'(vif.araddr);
         ar_done = 1'b1;
       end
-      if (vif.rvalid === 1'b1 && !rvalid_q) begin
-        int data;
-        if (!ar_done) fail("RVALID with no read address taken");
-        read_resp_model = npa_tfm_model_axi_read(model, int'(ar_addr), data);
-        read_data_model = data;
-        if (int'(vif.rresp) != read_resp_model) begin
-          fail($sformatf("read %h: expected RRESP %0d, seen %0d", ar_addr, read_resp_model,
-                         vif.rresp));
-        end
-        ar_done = 1'b0;
-      end
-      rvalid_q = vif.rvalid === 1'b1 && vif.rready !== 1'b1;
     endfunction
 
     // ADC DRIVER
@@ -805,6 +864,7 @@ package npa_tfm_tb_env_pkg;
         wait_cycles(16);
       end
       npa_tfm_model_settle(model);
+      if ((status & StatusArmed) == 0) npa_tfm_model_resync(model);
     endtask
 
     // Counters, error and interrupt bits, compared with the model once idle
@@ -816,7 +876,7 @@ package npa_tfm_tb_env_pkg;
       rd_model(RegIrqStatus, IrqFrameEnd | IrqDrop | IrqCommit | IrqAbortEnd | IrqError);
       rd_model(RegStatus, StatusArmed | StatusInFrame | StatusOutEmpty | 32'hFF_0000);
       rd_model(RegOvrCh);
-      if (vif.irq !== 1'(npa_tfm_model_irq(model))) begin
+      if (npa_tfm_model_exact(model) != 0 && vif.irq !== 1'(npa_tfm_model_irq(model))) begin
         fail($sformatf("irq_o %b, expected %0d", vif.irq, npa_tfm_model_irq(model)));
       end
     endtask
@@ -859,6 +919,8 @@ package npa_tfm_tb_env_pkg;
       end
       $display("%s: %0d beats checked, %0d with a nonzero pixel, %0d frames, %0d closing beats, %0d fires",
                test_name, beats_seen, beats_lit, frames_seen, closing_seen, fires);
+      $display("%s: %0d reads checked against the model, outputs compared in %0d cycles", test_name,
+               reads_checked, cycles_compared);
       if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
       else $display("FAIL %s seed %0d, %0d failures", test_name, seed, errors);
       npa_tfm_model_free(model);

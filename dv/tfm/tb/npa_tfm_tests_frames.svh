@@ -251,7 +251,6 @@ task t_tfm_overrun();
     wait_cycles(40);
     if (shot == 1) begin
       ext_trigger();
-      npa_tfm_model_trigger_lost(model);
     end
     wait_idle_phase();
     wait_cycles(8);

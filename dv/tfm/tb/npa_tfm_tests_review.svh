@@ -58,7 +58,6 @@ task t_tfm_abort_drop();
   set_ctrl(CtrlTrigExt);
   arm();
   ext_trigger();
-  npa_tfm_model_trigger_accepted(model);
   wr(RegCmd, CmdAbort);
   expect_no_fire(300);
 
@@ -321,7 +320,6 @@ task t_tfm_wdog();
     if (phase < 2) begin
       adc_run = 1'b0;
       ext_trigger();
-      npa_tfm_model_trigger_accepted(model);
     end else begin
       ext_trigger();
       wait_fires(1);
@@ -330,7 +328,6 @@ task t_tfm_wdog();
     end
     wait_cycles(400);
     rd_expect(RegErr, ErrWdog, ErrWdog);
-    npa_tfm_model_end_early(model, 1);
     expect_status(StatusArmed | StatusPhase | StatusInFrame, 0, "after the watchdog");
     adc_run = 1'b1;
     wait_cycles(100 * cps);
