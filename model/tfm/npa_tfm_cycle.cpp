@@ -231,6 +231,7 @@ void CycleModel::arm_now() {
     set_error(kErrArmRefused);
     return;
   }
+  armed_now_ = true;
   armed_ = true;
   disarm_at_end_ = false;
   timer_ = data_.active().shot_period;
@@ -349,6 +350,7 @@ void CycleModel::step(const CycleInputs& in, ReadResult* read, int* write_resp) 
   overrun_events_ = 0;
   dropped_events_ = 0;
   acted_ = false;
+  armed_now_ = false;
   uint32_t ovr_events[4] = {0, 0, 0, 0};
 
   // State of this cycle, before any of its events
@@ -429,8 +431,10 @@ void CycleModel::step(const CycleInputs& in, ReadResult* read, int* write_resp) 
   }
 
   // Triggers
+  // The timer keeps counting in the cycle of a disarm, whose triggers are
+  // ignored, and an arm reloads it instead.
   bool trigger = false;
-  if (armed && !acted_) {
+  if (armed && !armed_now_) {
     if (timer_stopped_) {
       if (period != 0) {
         trigger = !(ctrl_ & kCtrlTrigExt);
@@ -494,9 +498,11 @@ void CycleModel::step(const CycleInputs& in, ReadResult* read, int* write_resp) 
     }
   }
   if (!writes_.empty() && exact_) {
+    // Writes are in cycle order, so the beats in flight lead the queue.
     int64_t in_flight = 0;
     for (int64_t write : writes_) {
-      if (write - (t_proc_last(config_) - 1) <= k + 4) ++in_flight;
+      if (write - (t_proc_last(config_) - 1) > k + 4) break;
+      ++in_flight;
     }
     if (fifo_count_ + in_flight >= kOutFifoBeats - kCreditMargin) lose_timing();
   }

@@ -130,6 +130,7 @@ class CycleModel {
   int64_t held_arm_at_ = -1;      // a held arm is acted on in this cycle
   bool arm_held_ = false;
   bool acted_ = false;            // an arm, disarm or abort is acted on in this cycle
+  bool armed_now_ = false;        // an arm is acted on in this cycle
 
   // Sequencing
   bool armed_ = false;
