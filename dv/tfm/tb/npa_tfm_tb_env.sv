@@ -426,9 +426,12 @@ package npa_tfm_tb_env_pkg;
       end
     endfunction
 
-    // The echo follows each fire seen at the port.
+    // The echo follows each fire seen at the port. While the model's timing is
+    // open, the pulse is checked on its own against the settings.
     function void monitor_pulser();
       logic [MaxNch-1:0] now;
+      bit own_checks;
+      own_checks = npa_tfm_model_exact(model) == 0;
       now = vif.fire;
       if (now != '0 && fire_q == '0) begin
         longint fire_index;
@@ -436,6 +439,7 @@ package npa_tfm_tb_env_pkg;
         for (int c = 0; c < nch; c++) if (now[c]) fire_element = c;
         fire_index = strobe_wall[(cycle - FireToStrobe) % 16];
         fire_start = cycle;
+        fire_cycles = 0;
         fires++;
         fire_cycle_log.push_back(cycle);
         if (fire_index < 0) begin
@@ -443,6 +447,21 @@ package npa_tfm_tb_env_pkg;
                          FireToStrobe));
         end else begin
           place_echo(fire_element, fire_index);
+        end
+      end
+      if (now != '0) begin
+        fire_cycles++;
+        if (own_checks && now != fire_q && fire_q != '0) fail("the firing element changed within one fire");
+      end
+      if (own_checks && now == '0 && fire_q != '0 && fire_cycles != active.fire_width) begin
+        fail($sformatf("fire lasted %0d cycles, FIRE_WIDTH %0d", fire_cycles, active.fire_width));
+      end
+      if (own_checks && fire_start >= 0) begin
+        bit expected;
+        expected = (ctrl & CtrlTrigOutEn) != 0 && cycle - fire_start < TrigOutCycles;
+        if (vif.trig_out !== expected) begin
+          fail($sformatf("trig_o %b, expected %b at %0d cycles after the fire", vif.trig_out,
+                         expected, cycle - fire_start));
         end
       end
       fire_q = now;
