@@ -41,6 +41,13 @@ package npa_tfm_tb_tests_pkg;
         "t_tfm_aperture_empty": t_tfm_aperture(1'b0);
         "t_tfm_aperture_tx": t_tfm_aperture(1'b1);
         "t_tfm_throughput": t_tfm_throughput();
+        "t_tfm_commit_frames": t_tfm_commit_frames();
+        "t_tfm_commit_trims": t_tfm_commit_trims();
+        "t_tfm_disarm_fire": t_tfm_disarm_fire();
+        "t_tfm_trigger_period": t_tfm_trigger_period();
+        "t_tfm_status_reads": t_tfm_status_reads();
+        "t_tfm_clear_on_event": t_tfm_clear_on_event();
+        "t_tfm_delay_extremes": t_tfm_delay_extremes();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
       finish();
@@ -134,6 +141,7 @@ package npa_tfm_tb_tests_pkg;
     `include "npa_tfm_tests_reset.svh"
     `include "npa_tfm_tests_review.svh"
     `include "npa_tfm_tests_corner.svh"
+    `include "npa_tfm_tests_seq.svh"
   endclass
 
 endpackage

@@ -21,8 +21,10 @@ TB_TESTS ?= t_tfm_regs t_tfm_random t_tfm_backpressure t_tfm_errors t_tfm_overru
                 t_tfm_abort_drop t_tfm_abort_process t_tfm_abort_last_beat \
                 t_tfm_period_narrow t_tfm_period_wide t_tfm_commit_check \
                 t_tfm_full_scale t_tfm_wdog t_tfm_read_before t_tfm_read_last t_tfm_phase_limit \
-                t_tfm_read_edge t_tfm_aperture_empty t_tfm_aperture_tx t_tfm_throughput
-TB_VERILATOR_ONLY := t_tfm_throughput
+                t_tfm_read_edge t_tfm_aperture_empty t_tfm_aperture_tx t_tfm_throughput \
+                t_tfm_commit_frames t_tfm_commit_trims t_tfm_disarm_fire t_tfm_trigger_period \
+                t_tfm_status_reads t_tfm_clear_on_event t_tfm_delay_extremes
+TB_VERILATOR_ONLY := t_tfm_throughput t_tfm_delay_extremes
 TB_SEED = $(shell echo $(1) | cksum | cut -c1-5)
 
 # SIMULATOR
