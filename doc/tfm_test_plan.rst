@@ -2,29 +2,49 @@ TFM engine test plan
 ====================
 
 The TFM testbench drives ``npa_tfm_top`` through its ports only and checks what
-it sees against the TFM transaction-level model over DPI-C. The model and the
-testbench are written from the TFM interface specification, and no expected
-value comes from the design.
+it sees against the TFM model over DPI-C. The model and the testbench are
+written from the TFM interface specification, and no expected value comes from
+the design.
 
 Model
 -----
 
-The model (``model/tfm``) holds the registers and tables with their reset
-values, read-back masks, SLVERR cases, W1C and RC bits, the shadow and its
-commit with the grid check, and the ARM, DISARM and ABORT priorities. It runs
-the channel processing and the Hilbert FIR on every strobe it is given, keeps
-the analytic samples of the open shot's capture window, and forms the shot's
-terms pixel by pixel with the exact square roots, the single rounding to 1/16
-sample, the aperture bits and the zero reads outside the capture. After the
-frame's last transmit it forms the magnitudes, the output shift and the beats
-with TUSER and TLAST. It is timed by events, not cycles: the testbench gives it
-every accepted strobe and every register access in cycle order, and each shot's
-fire index F as seen on ``fire_o``.
+The model (``model/tfm``) has two layers. The cycle layer
+(``npa_tfm_cycle.cpp``) is stepped once per clock cycle with what the ports
+show in it: the strobe and its ADC words, the level of ``trig_i``, the image
+handshake, and the register write and read that the block serves in that cycle.
+It keeps every control and status register as the specification times it:
 
-A frame that ends early (abort, watchdog) is marked cut. The stream check then
-accepts a prefix of the frame's beats followed by a closing beat, or nothing at
-all when no beat was seen, and counts the frame as closed or dropped. A cut
-frame whose capture was not complete must be dropped.
+- the internal timer and the external trigger with its synchronizer, accepted
+  triggers, overruns with the transmit position kept, and triggers ignored in
+  the cycle of an arm, disarm or abort;
+- the fire strobe, the pulse on ``fire_o`` and ``trig_o``, and the end of
+  capture, processing and the shot from the processing schedule (g_0, T_ROW and
+  the pipeline constants);
+- ARM, DISARM and ABORT acted on in h + 2, held arms, commits applied in the
+  first cycle with no frame in progress, and the strobe watchdog;
+- the output FIFO's count from the beat writes of the schedule and the
+  transfers seen, for OUT_EMPTY and for aborts, which drop a frame with no beat
+  written and otherwise keep exactly the beats written up to the abort;
+- every event counted or set at the end of its cycle, with an event winning
+  over a clearing write of the same cycle.
+
+From that state it predicts ``fire_o``, ``trig_o`` and ``irq_o`` for the next
+cycle and answers a read with the state of the cycle that serves it.
+
+The data layer (``npa_tfm_model.cpp``) holds the shadowed settings and tables
+with their reset values, read-back masks, SLVERR cases and grid check. It runs
+the channel processing and the Hilbert FIR on every strobe with the settings
+active in that strobe's cycle, keeps the analytic samples of the open shot's
+capture window, and forms the shot's terms pixel by pixel with the exact square
+roots, the single rounding to 1/16 sample, the aperture bits and the zero reads
+outside the capture. After the frame's last transmit it forms the magnitudes,
+the output shift and the beats with TUSER and TLAST. The scene harness drives
+this layer alone, by events.
+
+A frame that ends early (abort, watchdog) with a beat written is marked cut
+after the beats written, and the stream check expects that prefix and then a
+closing beat. A dropped frame is expected nowhere on the stream.
 
 ``make tfm-model-test BLOCK=tfm`` runs the model's self-tests, which are part of
 ``make test BLOCK=tfm``:
@@ -55,20 +75,18 @@ The testbench (``dv/tfm/tb``) is plain SystemVerilog classes on a virtual
 interface, so the same sources run in the simulator and in Verilator.
 
 - The AXI4-Lite driver presents AW and W together or with a skew of up to two
-  cycles either way. One monitor hands each write to the model in the cycle its
-  BVALID rises and each read in the cycle its RVALID rises, and compares BRESP
-  and RRESP every time. Read data is compared with the model only at quiet
-  points, because status, error and counter bits depend on timing that the
-  model does not keep.
+  cycles either way. The monitor steps the model one cycle behind the ports,
+  because the write or read that a cycle serves shows only by the BVALID or
+  RVALID that rises in the next. It compares BRESP, RRESP and the data of every
+  read with the model.
 - The ADC driver strobes every ``CLK_PER_SAMPLE`` cycles. Each channel carries
   a DC offset, uniform noise and the echo of one point reflector placed at a
   pixel of the grid, at its round trip for the shot's element. Samples beyond
   full scale clip and raise the overrange bit. It can stop, insert an early
   strobe, or place a strobe in a given cycle.
-- The pulser monitor takes the rise of ``fire_o`` as the shot's fire, two
-  cycles after the strobe it fired on, and gives the element and F to the
-  model. It checks one element at a time, the pulse width against
-  ``FIRE_WIDTH`` and ``trig_o`` against the 16 cycles that follow the fire.
+- ``fire_o``, ``trig_o`` and ``irq_o`` are compared with the model in every
+  cycle. The rise of ``fire_o`` also places the echo of the shot in the ADC
+  words.
 - The stream sink drives TREADY always, at a random duty, through a stall
   window, or by force. Every transfer is compared with the model beat for beat,
   with its TUSER and TLAST.
@@ -92,7 +110,10 @@ Tests
 
 Unless noted, a test uses a 32 x 8 grid under the middle of the array, a
 capture of L = 128, two or three transmits and the timer at a period of one
-cycle, so that every shot starts as soon as the last one ends.
+cycle, so that every shot starts as soon as the last one ends. The tests from
+``t_tfm_commit_frames`` on use 16 x 2 to 16 x 4 grids with L = 64 to keep them
+short, and most of them read status and counters from a second process at
+random cycles while they run.
 
 ===================== ==============================================================
 Test                  What it covers
@@ -161,6 +182,38 @@ t_tfm_aperture_empty  pixels whose aperture holds no receive element read zero
 t_tfm_aperture_tx     pixels outside the transmit element's aperture
 t_tfm_throughput      frames of one and three transmits of full-size shots, see
                       below (Verilator only)
+t_tfm_commit_frames   five commits, each written at a random cycle of a frame of
+                      a continuous run, with a new 16-column grid, transmit list,
+                      S, T0, aperture, fire width, DC_SHIFT, output shift and
+                      shot period, and 4 to 11 random gain trims, receive and
+                      transmit weights and Hilbert coefficients; half of them
+                      set the timer to one cycle, so that a later commit meets
+                      a trigger in its own cycle
+t_tfm_commit_trims    gain trims and DC_SHIFT committed together with an arm,
+                      with the commit applying at each phase of the strobes,
+                      the timer at one cycle and S = 0, so the Hilbert window
+                      of the first capture samples holds strobes from both
+                      sides of the commit; a commit one cycle off changes the
+                      image
+t_tfm_disarm_fire     disarms acted on from two cycles before an accepted trigger
+                      to T_SETUP + ``CLK_PER_SAMPLE`` + 3 cycles after it, and in
+                      a continuous run around the trigger and fire of the second
+                      frame
+t_tfm_trigger_period  three timer runs at T_SHOT_MIN - 40 to + 20 cycles, then ten
+                      pin triggers of 1 to 6 cycles at T_SHOT_MIN - 50 to + 30
+                      apart and three while disarmed; overruns and lost
+                      triggers come from the model
+t_tfm_status_reads    STATUS, ERR, IRQ_STATUS, OVR_CH0 and the counters read
+                      every 0 to 12 cycles through a continuous run with the
+                      timer at one cycle, with clearing writes of counters,
+                      W1C registers and IRQ_ENABLE at random cycles, a commit,
+                      an abort and an arm while armed, after which CNT_OVERRUN
+                      is read at once
+t_tfm_clear_on_event  a clearing write to ERR served two cycles before to two
+                      cycles after an overrange strobe and an early strobe; in
+                      the event's own cycle the bit stays set (cover point
+                      ``clear_meets_event_c``)
+t_tfm_delay_extremes  the extreme delay settings, see below (Verilator only)
 ===================== ==============================================================
 
 ``t_tfm_abort_last_beat`` takes the cycle of the last beat's FIFO write from the
@@ -187,24 +240,41 @@ after running this test and the two period tests.
 Full-size shots take about 300,000 cycles, which only Verilator runs within the
 time limit of a test, so this test runs in Verilator alone.
 
+Extreme delay settings
+----------------------
+
+``t_tfm_delay_extremes`` runs two frames of one transmit on a 16-column grid of
+512 rows (256 at the corner, where NPIX_MAX holds no more), with T0 at its most
+negative value (-8,192 samples). The first has S = 65,535, Z0 and DZ at their
+largest, so Z reaches 24,511 samples at the corner and 40,895 at the default
+build. The second has S = 0 and rows from about 4,100
+samples, 1/4 sample apart, where the most negative T0 brings the echo into the
+window. A point reflector is placed on the first row whose round trip lands in
+the middle of the window. At the corner no row of the first frame reaches it,
+because the round trip of the deepest row falls short of S, so that frame
+checks an image of zero reads. Every beat is compared with the model. The first
+frame's capture needs 65,822 strobes, about 132,000 cycles at the corner and
+263,000 at the default build, so the test runs in Verilator alone.
+
 Limits
 ------
 
-- The model applies a commit written in mid-frame when the last capture of the
-  frame ends, where the block applies it after the frame's last beat. A trim,
-  DC filter or Hilbert change in such a commit would reach the model a few
-  strobes early, so no test changes channel settings in mid-frame.
 - A strobe sooner than ``CLK_PER_SAMPLE`` cycles leaves the DC estimates open
   until a reset, so ``t_tfm_errors`` resets the block after its early strobe
   before it compares a frame.
-- The model is not told of triggers from the timer, so a frame whose
-  committed ``TX_COUNT`` becomes zero while armed is not predicted, and
-  ``CNT_OVERRUN`` is compared only in ``t_tfm_overrun``, where the testbench
-  places each trigger itself. For the same reason a fire that comes within
-  T_SETUP + ``CLK_PER_SAMPLE`` cycles (counted in strobes) of a DISARM acted on
-  between frames is taken as the first shot of a frame triggered before the
-  DISARM, which then ends the run.
-- An abort that lands just after the last beat of a frame was written leaves
-  that frame whole on the stream. The model accepts either the whole frame or
-  a prefix and a closing beat for a frame it saw complete, so a design that
-  closed such a frame early would pass.
+- The specification does not give the cycle in which the credit gate pauses
+  the last transmit for a full output FIFO. While the FIFO's count and the beats
+  in flight come within 8 of its 512 beats, the model drops its timing: it no
+  longer compares ``fire_o``, ``trig_o``, ``irq_o``, STATUS or the counters,
+  takes the last shot to end once its frame has left on the stream, and accepts
+  any prefix of a frame cut then. It takes its timing up again when the
+  testbench sees the engine idle and disarmed with the stream drained. Each
+  counter and interrupt bit stays unchecked until it is cleared after that.
+  ``t_tfm_stall_last``, ``t_tfm_abort_full`` and the stall windows of
+  ``t_tfm_backpressure`` run in this state.
+- An abort acted on while the last beat of a frame is written, or in the shot's
+  end cycle, meets a complete frame. The model counts it in ``CNT_FRAMES`` in the
+  shot's end cycle, as for a frame that was not aborted. The specification does
+  not give that cycle, and no test reads the counter within two cycles of it.
+- ``CTRL.TRIG_OUT_EN`` is taken in the fire strobe's cycle. No test changes it
+  during a pulse.
