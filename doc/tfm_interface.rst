@@ -455,7 +455,11 @@ shadowed settings, tables  read back from h + 2; active from c + 1 of the
 A commit applies in the first cycle c >= h + 2 in which no frame is in
 progress. A shot whose trigger is accepted in cycle t uses the settings active
 in cycle t + 1, so a trigger accepted in cycle c of a commit runs with the new
-settings, and every frame uses one set of committed settings. A commit whose
+settings, and every frame uses one set of committed settings. The channel
+processing of a strobe uses the gain trims and ``DC_SHIFT`` active in the
+strobe's cycle, so a strobe in cycle c + 1 or later is processed with the new
+values, and a sample received before keeps the values it was formed with, also
+where the Hilbert window of a later capture reads it. A commit whose
 settings fail the grid check is refused in cycle c instead. The check is made
 on the shadowed settings of cycle c, so a shadow write served in cycle c - 1
 is checked and applied with them. A second COMMIT while one is pending leaves
