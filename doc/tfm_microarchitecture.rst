@@ -457,10 +457,10 @@ latency of 7 + ceil(log2 ``NCH``) cycles from ``in_valid_i`` to
 ====== ====================================================== =====================
 Cycle  Stage                                                  Widths
 ====== ====================================================== =====================
-1      window, phase, active bit and receive weight held      window 4 x 16
+1      window, phase and active bit held                      window 4 x 16
 2      (16 - f) a_k and f a_k+1, for I and Q                  21 signed
 3      v, their sum                                           21 signed
-4      v w_r                                                  32 signed
+4      v w_r[4:0] and v w_r[9:5], two partial products        26 signed each
 5      u = (v w_r + 2^13) >>> 14, or 0 for an inactive lane   17 signed
 6..    adder trees, one level a cycle                         17 + ceil(log2
                                                               ``NCH``) signed
@@ -468,11 +468,23 @@ Cycle  Stage                                                  Widths
 +2     t = (s w_e + 2^9) >>> 10, ``out_valid_o``              23 signed at 64
 ====== ====================================================== =====================
 
-The receive weight is delayed with its lane so that a change of the table
-meets the pixel it belongs to. The transmit weight is picked from
-``tx_weight_i`` by ``shot_i.element`` into a register in every cycle, which is
-safe because the sequencer holds ``shot_i`` through processing. The tree width
-holds every t, because the magnitude of t never exceeds that of s.
+A single multiply of v by the 10-bit weight did not fit one stage at the slow
+corner, so stage 4 forms the two partial products and stage 5 adds them, shifted
+by five bits, together with the rounding constant. The latency is the same as
+with one product.
+
+Each lane keeps one copy of its receive weight, registered from
+``rx_weight_i`` in every cycle beside its multipliers. The weights change only
+when a commit applies, and a commit waits until no frame is in progress, so no
+pixel is in flight when the copy changes. A pixel left in flight by an abort is
+dropped by the accumulator, whatever weight it meets. The copy replaces a delay
+line of three weights per lane, 20 flip-flops fewer per lane (1,280 at ``NCH``
+64).
+
+The transmit weight is picked from ``tx_weight_i`` by ``shot_i.element`` into
+a register in every cycle, which is safe because the sequencer holds
+``shot_i`` through processing. The tree width holds every t, because the
+magnitude of t never exceeds that of s.
 
 Image memory
 ------------

@@ -23,7 +23,9 @@ module npa_tfm_sum_lane
   localparam int unsigned WeightedW = InterpW + WeightW + 1;
   localparam int unsigned RoundShift = 14;
   localparam int unsigned ActiveDelay = 4;
-  localparam int unsigned WeightDelay = 3;
+  localparam int unsigned WeightLowW = WeightW / 2;
+  localparam int unsigned WeightHighW = WeightW - WeightLowW;
+  localparam int unsigned PartProdW = InterpW + WeightHighW;
 
   localparam logic signed [WeightedW-1:0] Round = WeightedW'(1) <<< (RoundShift - 1);
   localparam logic [TapW-1:0] Unity = TapW'(1) << PhaseW;
@@ -31,13 +33,11 @@ module npa_tfm_sum_lane
   // INPUT REGISTERS
   logic        [           PhaseW-1:0]              phase_q;
   logic        [WindowWords-1:0][SampleW-1:0]       window_q;
-  logic        [WeightDelay-1:0][WeightW-1:0]       weight_q;
   logic        [      ActiveDelay-1:0]              active_q;
 
   always_ff @(posedge clk_i) begin
     phase_q  <= phase_i;
     window_q <= window_i;
-    weight_q <= {weight_q[WeightDelay-2:0], weight_i};
     active_q <= {active_q[ActiveDelay-2:0], active_i};
   end
 
@@ -68,21 +68,35 @@ module npa_tfm_sum_lane
   end
 
   // RECEIVE WEIGHT
-  logic signed [WeightedW-1:0] weighted_q[Parts];
+  // The weights change only at a commit, which waits until no pixel is in flight,
+  // so one copy of the weight beside the multipliers serves every stage.
+  logic [WeightW-1:0] weight_q;
+
+  always_ff @(posedge clk_i) begin
+    weight_q <= weight_i;
+  end
+
+  // PARTIAL PRODUCTS
+  // The product is split at the middle of the weight and summed with the rounding.
+  logic signed [PartProdW-1:0] low_q [Parts];
+  logic signed [PartProdW-1:0] high_q[Parts];
 
   always_ff @(posedge clk_i) begin
     for (int part = 0; part < Parts; part++) begin
-      weighted_q[part] <= WeightedW'(interp_q[part]) * $signed({1'b0, weight_q[WeightDelay-1]});
+      low_q[part]  <= PartProdW'(interp_q[part]) * $signed({1'b0, weight_q[WeightLowW-1:0]});
+      high_q[part] <= PartProdW'(interp_q[part]) * $signed({1'b0, weight_q[WeightW-1:WeightLowW]});
     end
   end
 
   // ROUNDING AND APERTURE
+  logic signed [WeightedW-1:0] weighted[Parts];
   logic signed [WeightedW-1:0] rounded[Parts];
   logic signed [LaneW-1:0] term_q[Parts];
 
   always_comb begin
     for (int part = 0; part < Parts; part++) begin
-      rounded[part] = (weighted_q[part] + Round) >>> RoundShift;
+      weighted[part] = (WeightedW'(high_q[part]) <<< WeightLowW) + WeightedW'(low_q[part]);
+      rounded[part]  = (weighted[part] + Round) >>> RoundShift;
     end
   end
 
@@ -96,7 +110,8 @@ module npa_tfm_sum_lane
   assign term_q_o = term_q[1];
 
   // ASSERTIONS
-  `NPA_ASSERT_INIT(lane_widths_a, TapProdW <= InterpW && InterpW + WeightW + 1 <= WeightedW)
+  `NPA_ASSERT_INIT(lane_widths_a, TapProdW <= InterpW && InterpW + WeightW + 1 <= WeightedW
+                   && PartProdW <= WeightedW)
   // The rounded term must fit the lane width for every sample, phase and weight.
   `NPA_ASSERT(term_fits_a, $isunknown({rounded[0], rounded[1]})
               || ((&rounded[0][WeightedW-1:LaneW-1] || ~|rounded[0][WeightedW-1:LaneW-1])
