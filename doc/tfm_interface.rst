@@ -412,6 +412,11 @@ already complete. The frame leaves whole and counts once in ``CNT_FRAMES``, and
 no closing beat, drop or IRQ.DROP follows. The abort still disarms the engine
 and sets IRQ.ABORT_END.
 
+The image memory may still complete a row write in the cycle in which an abort
+is acted on, so after an abort it holds partial sums of the ended frame. No
+later frame sees them, because the first transmit of every frame adds to zero
+and writes each row of its grid before a later transmit reads it.
+
 Registers
 ---------
 

@@ -523,9 +523,16 @@ output unit in cycles g + 4 to g + 7, one a cycle with their tags.
 ``grid_end`` pixel, or in g + 8 during the last transmit. From the last pixel
 at the input, that is two cycles, or five during the last transmit.
 
-``proc_abort_i`` cancels the read, write and hand-off still pending, and
-inputs are dropped from the abort until the next ``proc_start_i``. An
-assertion checks that no pixel arrives outside a shot or that window, that
+``proc_abort_i`` cancels the read, write and hand-off still pending after its
+cycle, and inputs are dropped from the abort until the next ``proc_start_i``.
+The abort does not gate the memory enables, because it would reach the enables
+of all 48 macros through logic in the cycle in which the sequencer registers
+it. A read or write in the cycle of the abort therefore goes ahead. The read
+data is never loaded, and a row written in that cycle is only read again after
+the first transmit of a later frame has rewritten it, as that transmit writes
+every row of its grid before any read.
+
+An assertion checks that no pixel arrives outside a shot or that window, that
 groups are whole and aligned to the grid, and that a start meets an idle
 unit.
 
@@ -604,9 +611,10 @@ A reset empties the FIFO and the slot, and TVALID is low from the reset on.
 Invariants
 ----------
 
-* A pixel issued before ``proc_abort`` never reaches the image memory or the
-  stream. The delay generator clears its valid bits at the abort. The sum has
-  no abort input and lets the pixels in flight leave at its fixed latency, and
+* A pixel issued before ``proc_abort`` never reaches the stream, and reaches
+  the image memory only through a write in the cycle of the abort, whose row no
+  later frame reads before rewriting it. The delay generator clears its valid
+  bits at the abort. The sum has no abort input and lets the pixels in flight leave at its fixed latency, and
   the accumulator drops them from the abort until the next ``proc_start``. The
   output unit clears its valid bits and ignores its square-root pipeline for
   A + 1 cycles after the abort. A new ``proc_start`` cannot come before the

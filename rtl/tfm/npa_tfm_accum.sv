@@ -119,8 +119,11 @@ module npa_tfm_accum
   logic [  MemW-1:0] old_q;
   logic              end_q;
 
-  assign read_req  = read_q && !proc_abort_i;
-  assign write_req = write_q && !proc_abort_i;
+  // An access in the cycle of an abort goes ahead, which keeps the abort off the macro
+  // enables. The read feeds nothing once the abort clears load_q, and a row written then
+  // is written again by the first transmit of the next frame before any read of it.
+  assign read_req  = read_q;
+  assign write_req = write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
