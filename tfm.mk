@@ -28,6 +28,7 @@ TEST_TARGETS :=
 .DEFAULT_GOAL := all
 
 include tools/flow.mk
+include tools/pnr.mk
 include model/tfm/tfm_model.mk
 include dv/tfm/unit/dgen/dgen.mk
 include dv/tfm/tb/tb.mk
@@ -36,6 +37,7 @@ include formal/tfm/formal.mk
 include dv/coverage/tfm_coverage.mk
 include dv/mutants/tfm_mutants.mk
 include formal/tfm/mutants/mutants_proof.mk
+include dv/tfm/gls/gls.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 
