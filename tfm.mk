@@ -37,6 +37,8 @@ include formal/tfm/formal.mk
 include dv/coverage/tfm_coverage.mk
 include dv/mutants/tfm_mutants.mk
 include formal/tfm/mutants/mutants_proof.mk
+PNR_LAYOUT_LIST := syn/pnr/tfm_layouts.mk
+include syn/pnr/pnr.mk
 include dv/tfm/gls/gls.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean

@@ -1,4 +1,9 @@
 # LAYOUTS
+# The block's own list of layouts, with their tops, parameters and synchronizer
+# registers, comes from PNR_LAYOUT_LIST when the block names one.
+ifneq ($(PNR_LAYOUT_LIST),)
+include $(PNR_LAYOUT_LIST)
+else
 # The whole block is laid out at a reduced size. The delay generator, the sum
 # and the echo processing, whose widest muxes and adders grow with NCH and
 # NBEAM, are also laid out alone at the default sizes.
@@ -20,17 +25,18 @@ PNR_PARAMS_post := NBEAM=4 CLK_PER_SAMPLE=4
 # netlist.
 PNR_SYNC_top    := u_reset_sync.meta_q u_reset_sync.sync_q
 
-PNR_CONFIG     := syn/pnr/config.mk
-PNR_SDC        := syn/pnr/layout.sdc
-PNR_FLOW_FILES := $(PNR_CONFIG) $(PNR_SDC) $(wildcard syn/pnr/*.tcl)
-PNR_RTL        = $(filter %.sv,$(shell cat $(RTL_F))) $(wildcard rtl/*.svh)
-PNR_ROOT       := $(BUILD_DIR)/layout
-
 # An x of the RTL must agree in every value in the equivalence checks. A layout
 # named here takes it as a value the RTL leaves open instead (see doc/layout.rst).
 # The reduced block stays open, because its proof with every x required to agree
 # gave no answer within 2,400 s.
 PNR_X_OPEN ?= top
+endif
+
+PNR_CONFIG     := syn/pnr/config.mk
+PNR_SDC        := syn/pnr/layout.sdc
+PNR_FLOW_FILES := $(PNR_CONFIG) $(PNR_SDC) $(wildcard syn/pnr/*.tcl)
+PNR_RTL        = $(filter %.sv,$(shell cat $(RTL_F))) $(wildcard rtl/*.svh)
+PNR_ROOT       := $(BUILD_DIR)/layout
 
 # An equivalence check that runs longer than this has no answer and fails.
 PNR_EQUIV_TIME_LIMIT ?= 3600
