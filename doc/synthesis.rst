@@ -226,32 +226,61 @@ TFM engine
 full size with the same constraints file and the same aim of 97% of the
 period, and writes ``build/<config>/npa_tfm_top_synth.v``. The figures below
 are the default build (NCH 64, CLK_PER_SAMPLE 4, ADC_W 12, ASCAN_DEPTH 2048,
-NPIX_MAX 65536).
+NPIX_MAX 65536), measured by ``make synth BLOCK=tfm``.
 
 ====================================  ==================================
 Figure                                Default build
 ====================================  ==================================
-Cells                                 777,121
-Flops                                 181,806
-Cell area (um2)                       465,996
+Cells                                 780,885
+Flops                                 184,238
+Cell area (um2)                       466,940
 fakeram_256x128 (A-scan banks)        128
 fakeram7_2048x39 (image memory)       48
 fakeregfile_64x64 (output FIFO)       16
 Macros in all                         192
-Worst setup slack, estimate (ps)      +92.5
-Worst setup slack, unbuffered (ps)    -341.0
+Worst setup slack, estimate (ps)      +99.0
+Worst setup slack, unbuffered (ps)    -54.2
 ====================================  ==================================
 
-- The latest paths by the layout estimate are the receive-weight product of
-  the sum lanes (21 by 11 bits, +92.5 ps) and the delay bank taps of the
-  delay generator, which select among three pitch positions (+99 ps).
-- Before buffering, the same product is the worst path (-341.0 ps), then
-  the abort of the sequencer into the clock enables of the 48 image memory
-  macros (-279.1 ps), which is one flop driving every macro. Layout buffers
-  both. The DC update of the capture lanes follows at -95.2 ps.
-- The whole-netlist estimate meets the clock with 148 ps to spare.
+The whole-netlist estimate meets the clock with 183 ps to spare. The latest
+paths by the estimate are the delay bank taps of the delay generator, which
+select among three pitch positions (+99.0 ps), and its radicand square
+(+109.3 ps).
+
+The worst unbuffered endpoint of each unit, among the 5,000 worst endpoints
+of ``endpoints.rpt`` (the last at +373.0 ps):
+
+==============================  ===============================================  ==========
+Unit (instance)                 Path                                             Slack (ps)
+==============================  ===============================================  ==========
+capture lane (``u_capture``)    ``mul_dc_shift_q`` to the DC estimate ``dc_q``   -54.2
+sum lane (``u_sum``)            ``weight_q`` to the partial product ``low_q``    -6.6
+delay generator (``u_dgen``)    the z difference product of ``u_mul_z_diff``     +34.7
+output (``u_out``)              ``square_q`` to ``radicand_q``                   +63.1
+registers (``u_regs``)          ``u_axi.write_q`` to ``pixels_q``                +116.6
+image memory (``u_accum``)      ``group_row_q``, the row address                 +256.4
+sequencer (``u_seq``)           not among the 5,000                              above +373
+==============================  ===============================================  ==========
+
+- Both negative figures start at a register that drives a multiplier or an
+  adder of every bit through a net that the estimate counts as buffered, and
+  layout buffers them.
+- The receive-weight product of the sum lanes was the worst unbuffered path
+  (-341.0 ps) when it multiplied the interpolated sample by the whole 10-bit
+  weight in one stage. It is now two partial products, v times the low and the
+  high five bits of the weight, added in the rounding stage. The latency of
+  the lane did not change. Each lane also keeps one registered copy of its
+  weight instead of a delay line of three, because the weights change only at
+  a commit with no pixel in flight (see ``tfm_microarchitecture.rst``).
+- The abort reached the clock enables of the 48 image memory macros through
+  logic (-279.1 ps). The enables now come from the read and write registers
+  alone, and the image memory no longer appears among the worst endpoints.
+- The build has 3,764 more cells and 2,432 more flops than before these two
+  changes (777,121 cells and 181,806 flops), 38 flops per lane. A lane now
+  registers two partial products of 26 bits for each of I and Q, where the
+  single product took 32 bits, and its weight copy takes 10 flops where the
+  delay line took 30.
 - The capture lanes hold most of the flops: each keeps a 63-sample Hilbert
   delay line of 16-bit samples, about a quarter of the capture gates.
 
-The engine has not been placed and routed. ``make pnr`` lays out only the
-beamformer.
+The layouts of the engine are described in ``layout.rst``.
