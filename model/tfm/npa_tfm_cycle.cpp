@@ -217,10 +217,11 @@ void CycleModel::act_on_command(uint32_t command) {
       armed_ = false;
     }
   } else if (command & kCmdArm) {
-    acted_ = true;
+    // A held arm is acted on only in c + 1, so only that cycle ignores triggers.
     if (commit_pending_) {
       arm_held_ = true;
     } else {
+      acted_ = true;
       arm_now();
     }
   }
