@@ -469,9 +469,10 @@ settings fail the grid check is refused in cycle c instead. The check is made
 on the shadowed settings of cycle c, so a shadow write served in cycle c - 1
 is checked and applied with them. A second COMMIT while one is pending leaves
 one commit pending. When ARM, DISARM and ABORT are written together, ABORT
-wins over DISARM and DISARM over ARM. An arm acted on while a commit is pending
-is held and acted on in cycle c + 1, after the commit applies or is refused. A
-DISARM or ABORT cancels a held arm.
+wins over DISARM and DISARM over ARM. An arm written while a commit is pending
+is held and acted on in cycle c + 1, after the commit applies or is refused, so
+triggers are ignored in cycle c + 1 and not in the cycle in which the arm was
+held. A DISARM or ABORT cancels a held arm.
 
 Status events
 ~~~~~~~~~~~~~
