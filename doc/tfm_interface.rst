@@ -412,6 +412,11 @@ already complete. The frame leaves whole and counts once in ``CNT_FRAMES``, and
 no closing beat, drop or IRQ.DROP follows. The abort still disarms the engine
 and sets IRQ.ABORT_END.
 
+The image memory may still complete a row write in the cycle in which an abort
+is acted on, so after an abort it holds partial sums of the ended frame. No
+later frame sees them, because the first transmit of every frame adds to zero
+and writes each row of its grid before a later transmit reads it.
+
 Registers
 ---------
 
@@ -455,14 +460,19 @@ shadowed settings, tables  read back from h + 2; active from c + 1 of the
 A commit applies in the first cycle c >= h + 2 in which no frame is in
 progress. A shot whose trigger is accepted in cycle t uses the settings active
 in cycle t + 1, so a trigger accepted in cycle c of a commit runs with the new
-settings, and every frame uses one set of committed settings. A commit whose
+settings, and every frame uses one set of committed settings. The channel
+processing of a strobe uses the gain trims and ``DC_SHIFT`` active in the
+strobe's cycle, so a strobe in cycle c + 1 or later is processed with the new
+values, and a sample received before keeps the values it was formed with, also
+where the Hilbert window of a later capture reads it. A commit whose
 settings fail the grid check is refused in cycle c instead. The check is made
 on the shadowed settings of cycle c, so a shadow write served in cycle c - 1
 is checked and applied with them. A second COMMIT while one is pending leaves
 one commit pending. When ARM, DISARM and ABORT are written together, ABORT
-wins over DISARM and DISARM over ARM. An arm acted on while a commit is pending
-is held and acted on in cycle c + 1, after the commit applies or is refused. A
-DISARM or ABORT cancels a held arm.
+wins over DISARM and DISARM over ARM. An arm written while a commit is pending
+is held and acted on in cycle c + 1, after the commit applies or is refused, so
+triggers are ignored in cycle c + 1 and not in the cycle in which the arm was
+held. A DISARM or ABORT cancels a held arm.
 
 Status events
 ~~~~~~~~~~~~~

@@ -457,10 +457,10 @@ latency of 7 + ceil(log2 ``NCH``) cycles from ``in_valid_i`` to
 ====== ====================================================== =====================
 Cycle  Stage                                                  Widths
 ====== ====================================================== =====================
-1      window, phase, active bit and receive weight held      window 4 x 16
+1      window, phase and active bit held                      window 4 x 16
 2      (16 - f) a_k and f a_k+1, for I and Q                  21 signed
 3      v, their sum                                           21 signed
-4      v w_r                                                  32 signed
+4      v w_r[4:0] and v w_r[9:5], two partial products        26 signed each
 5      u = (v w_r + 2^13) >>> 14, or 0 for an inactive lane   17 signed
 6..    adder trees, one level a cycle                         17 + ceil(log2
                                                               ``NCH``) signed
@@ -468,11 +468,23 @@ Cycle  Stage                                                  Widths
 +2     t = (s w_e + 2^9) >>> 10, ``out_valid_o``              23 signed at 64
 ====== ====================================================== =====================
 
-The receive weight is delayed with its lane so that a change of the table
-meets the pixel it belongs to. The transmit weight is picked from
-``tx_weight_i`` by ``shot_i.element`` into a register in every cycle, which is
-safe because the sequencer holds ``shot_i`` through processing. The tree width
-holds every t, because the magnitude of t never exceeds that of s.
+A single multiply of v by the 10-bit weight did not fit one stage at the slow
+corner, so stage 4 forms the two partial products and stage 5 adds them, shifted
+by five bits, together with the rounding constant. The latency is the same as
+with one product.
+
+Each lane keeps one copy of its receive weight, registered from
+``rx_weight_i`` in every cycle beside its multipliers. The weights change only
+when a commit applies, and a commit waits until no frame is in progress, so no
+pixel is in flight when the copy changes. A pixel left in flight by an abort is
+dropped by the accumulator, whatever weight it meets. The copy replaces a delay
+line of three weights per lane, 20 flip-flops fewer per lane (1,280 at ``NCH``
+64).
+
+The transmit weight is picked from ``tx_weight_i`` by ``shot_i.element`` into
+a register in every cycle, which is safe because the sequencer holds
+``shot_i`` through processing. The tree width holds every t, because the
+magnitude of t never exceeds that of s.
 
 Image memory
 ------------
@@ -511,9 +523,16 @@ output unit in cycles g + 4 to g + 7, one a cycle with their tags.
 ``grid_end`` pixel, or in g + 8 during the last transmit. From the last pixel
 at the input, that is two cycles, or five during the last transmit.
 
-``proc_abort_i`` cancels the read, write and hand-off still pending, and
-inputs are dropped from the abort until the next ``proc_start_i``. An
-assertion checks that no pixel arrives outside a shot or that window, that
+``proc_abort_i`` cancels the read, write and hand-off still pending after its
+cycle, and inputs are dropped from the abort until the next ``proc_start_i``.
+The abort does not gate the memory enables, because it would reach the enables
+of all 48 macros through logic in the cycle in which the sequencer registers
+it. A read or write in the cycle of the abort therefore goes ahead. The read
+data is never loaded, and a row written in that cycle is only read again after
+the first transmit of a later frame has rewritten it, as that transmit writes
+every row of its grid before any read.
+
+An assertion checks that no pixel arrives outside a shot or that window, that
 groups are whole and aligned to the grid, and that a start meets an idle
 unit.
 
@@ -592,9 +611,10 @@ A reset empties the FIFO and the slot, and TVALID is low from the reset on.
 Invariants
 ----------
 
-* A pixel issued before ``proc_abort`` never reaches the image memory or the
-  stream. The delay generator clears its valid bits at the abort. The sum has
-  no abort input and lets the pixels in flight leave at its fixed latency, and
+* A pixel issued before ``proc_abort`` never reaches the stream, and reaches
+  the image memory only through a write in the cycle of the abort, whose row no
+  later frame reads before rewriting it. The delay generator clears its valid
+  bits at the abort. The sum has no abort input and lets the pixels in flight leave at its fixed latency, and
   the accumulator drops them from the abort until the next ``proc_start``. The
   output unit clears its valid bits and ignores its square-root pipeline for
   A + 1 cycles after the abort. A new ``proc_start`` cannot come before the
