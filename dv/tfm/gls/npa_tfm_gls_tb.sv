@@ -181,10 +181,10 @@ module npa_tfm_gls_tb;
   bit strobes_on = 1'b0;
   bit stall_on = 1'b0;
 
-  task automatic fail(input string text);
+  function automatic void fail(input string text);
     error_count++;
     $error("cycle %0d: %s", cycle, text);
-  endtask
+  endfunction
 
   // ADC AND OUTPUT READY
   // Inputs change on the falling edge. The ADC words are drawn afresh for every
