@@ -283,3 +283,142 @@ blocks and timing checks off, so every register starts at X. The test:
   counted and the sequencer idle.
 
 ``make gls-rtl`` runs the same testbench on the RTL.
+
+TFM engine
+----------
+
+``make pnr BLOCK=tfm`` lays out the TFM engine with the same settings file,
+constraints file, pass criteria and equivalence checks as the beamformer. The
+default build is past 40,000 cells (about 780,000), so the engine is laid out
+whole at a reduced size, and the units whose longest paths grow with ``NCH`` or
+``NPIX_MAX`` are laid out alone at the default sizes. The list is
+``syn/pnr/tfm_layouts.mk``, and results go to
+``build/<config>/layout/<name>/`` of the default build.
+
+============  ========================  ==============================================
+Name          Top                       Parameters
+============  ========================  ==============================================
+top           ``npa_tfm_top``           NCH 16, CLK_PER_SAMPLE 2, ADC_W 14,
+                                        ASCAN_DEPTH 512, NPIX_MAX 4096
+dgen          ``npa_tfm_dgen``          NCH 64, ASCAN_DEPTH 2048
+sum           ``npa_tfm_sum``           NCH 64
+capture_lane  ``npa_tfm_capture_lane``  CLK_PER_SAMPLE 4, ADC_W 12, ASCAN_DEPTH 2048
+accum         ``npa_tfm_accum``         NCH 64, NPIX_MAX 65536
+out           ``npa_tfm_out``           NCH 64
+============  ========================  ==============================================
+
+- The reduced engine contains every unit, the reset synchronizer, the trigger
+  synchronizer and every port path, at the smallest clock ratio.
+- The delay generator fans its pair tables and bank taps out to ``NCH``
+  lanes, the pixel sum adds ``NCH`` lanes in its adder trees and picks the
+  transmit weight among ``NCH``, and the output's magnitude widens with the
+  image width A, which grows with ``NCH``.
+- The image memory has 48 macros at ``NPIX_MAX`` 65536, against three in the
+  reduced engine, so its enables and data fan out furthest at the default.
+- A capture lane is the same at every ``NCH``, and is laid out at the default
+  clock ratio and depth, where its A-scan banks are largest.
+
+Every x of the RTL must agree in every TFM proof (``PNR_X_OPEN`` is empty). The
+reduced engine takes its clears from ``u_reset_sync`` and is proved in the two
+steps described above, and the units in one.
+
+Results of the TFM engine
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below are of the RTL of this tree, measured by ``make pnr-check
+BLOCK=tfm`` and ``make pnr-equiv BLOCK=tfm`` for each layout, one layout at a
+time, on 8 cores shared with other jobs at loads of 25 to 60.
+
+============  ===========  ======  =====  ======  =========  =========  =========  =========
+Layout        Cells        Macros  Open   Router  Setup, WC  Hold, WC   Setup, BC  Hold, BC
+              (synthesis)          nets   DRC     (ps)       (ps)       (ps)       (ps)
+============  ===========  ======  =====  ======  =========  =========  =========  =========
+dgen          100,442      0       0      0       +192.5     +45.6      +1,195.1   +16.1
+sum           125,060      0       0      0       +689.9     +39.7      +1,679.5   +21.4
+capture_lane  9,318        2       0      0       +461.4     +58.8      +1,305.1   +26.0
+accum         3,507        48      0      0       +96.4      +83.1      +1,147.1   +15.7
+out           10,486       16      0      0       +252.1     +59.9      +1,212.3   +26.5
+============  ===========  ======  =====  ======  =========  =========  =========  =========
+
+- Each of the five units routes every net with no router DRC violation, meets
+  setup and hold at both corners and passes ``check_layout.py`` at the first
+  attempt. No timing exception was added. Every port has its own minimum and
+  maximum delay from ``layout.sdc``, and the two false paths are those of
+  ``rst_ni`` and ``trig_i`` given there.
+- The image memory unit is mostly macros. Its 48 macros and their halos set
+  the die, so the layout holds 640,800 instances, nearly all of them fill and
+  tap cells.
+
+The worst paths at WC, from the final report (``signoff_paths.rpt``):
+
+============  ======  ============================================  ==========================================
+Layout        Check   Start                                         End
+============  ======  ============================================  ==========================================
+dgen          setup   ``cfg_i`` (input port)                        ``x_lead_q[24]``
+dgen          hold    ``sum_phase_q[14]``                           ``sum_phase_q[270]``
+sum           setup   ``tx_weight_q[2]``                            ``tx_prod_q_q[31]``
+sum           hold    ``win_i`` (input port)                        ``g_lane[28].u_lane.window_q[42]``
+capture_lane  setup   ``trim_mul_valid_i`` (input port)             ``u_trim.dc_q[31]``
+capture_lane  hold    ``inphase_tree_q[1][4]``                      ``inphase_tree_q[2][4]``
+accum         setup   ``in_q_i`` (input port)                       ``sum_q_q[3][22]``
+accum         hold    ``group_row_q[5]``                            address pin of an image memory macro
+out           setup   ``out_shift_i`` (input port)                  ``rounded_q[27]``
+out           hold    ``low_q[1][11]``                              ``square_q[1][11]``
+============  ======  ============================================  ==========================================
+
+- The receive-weight product no longer shows among the worst paths of
+  ``sum``. Its latest path is the transmit weight product, with 689.9 ps to
+  spare at WC.
+- The abort no longer reaches the macro enables of ``accum`` (the unit's
+  enables come from the read and write registers alone), and its latest path
+  is the input pixel into the four-pixel sums.
+
+Equivalence of the TFM layouts, each with every x of the RTL required to
+agree:
+
+============  =====================  ==========  =======
+Layout        Verdict                Wall time   Memory
+============  =====================  ==========  =======
+dgen          EQUIVALENT (exit 0)    789 s       2.5 GB
+sum           EQUIVALENT (exit 0)    285 s       2.9 GB
+capture_lane  EQUIVALENT (exit 0)    303 s       0.6 GB
+accum         EQUIVALENT (exit 0)    20 s        0.4 GB
+out           EQUIVALENT (exit 0)    53 s        0.5 GB
+============  =====================  ==========  =======
+
+The macros of ``capture_lane``, ``accum`` and ``out`` are compared at their
+pins.
+
+The reduced engine (``top``, 284,352 cells after synthesis) has not been laid
+out to the end or proved. Its first layout was still in placement when these
+figures were taken, so its results, worst paths and proof are open checks
+(``dv/known_issues.tsv``).
+
+Gate-level test of the TFM engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls BLOCK=tfm`` runs ``dv/tfm/gls/npa_tfm_gls_tb.sv`` on the netlist of
+the reduced engine, synthesized as ``make synth`` does (283,644 cells), with
+the ASAP7 cell models and the macro models and with specify blocks and timing
+checks off, so every register starts at X. The C++ model is linked through
+DPI-C and predicts every beat from the ADC words and the fire strobes that the
+testbench sees. The test:
+
+- asserts reset before the first clock edge and checks that ``fire_o``,
+  ``trig_o``, ``irq_o``, the AXI4-Lite valid outputs and the stream ``tvalid``
+  are low in reset,
+- from the end of reset on, checks at every cycle that ``fire_o``, ``trig_o``,
+  ``irq_o``, the AXI4-Lite ready and valid outputs and the stream ``tvalid``
+  and ``tlast`` outputs are known,
+- reads ID and PARAM0, programs a frame of two transmits (elements 3 and 8, a
+  grid of 16 x 4, L 64, S 4) with distinct receive and transmit weights,
+  commits, runs 200 strobes of random ADC words and arms one frame on the
+  internal timer,
+- stalls the stream from the second fire for 600 cycles and then makes it
+  ready on about two cycles of three, and compares each of the 16 beats with
+  the model,
+- expects the frame-end interrupt, one frame, two shots, no overrun and no
+  error bit.
+
+The netlist passes in 4,282 cycles, and ``make gls-rtl BLOCK=tfm`` passes the
+same test on the RTL. No control output is unknown after reset.
