@@ -326,8 +326,8 @@ Results of the TFM engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below are of the RTL of this tree, measured by ``make pnr-check
-BLOCK=tfm`` and ``make pnr-equiv BLOCK=tfm`` for each layout, one layout at a
-time, on 8 cores shared with other jobs at loads of 25 to 60.
+BLOCK=tfm`` and ``make pnr-equiv BLOCK=tfm`` for each layout, with up to three layouts at a
+time on 8 cores shared with other jobs at loads of 25 to 60.
 
 ============  ===========  ======  =====  ======  =========  =========  =========  =========
 Layout        Cells        Macros  Open   Router  Setup, WC  Hold, WC   Setup, BC  Hold, BC
