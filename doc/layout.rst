@@ -333,6 +333,7 @@ time on 8 cores shared with other jobs at loads of 25 to 60.
 Layout        Cells        Macros  Open   Router  Setup, WC  Hold, WC   Setup, BC  Hold, BC
               (synthesis)          nets   DRC     (ps)       (ps)       (ps)       (ps)
 ============  ===========  ======  =====  ======  =========  =========  =========  =========
+top           284,352      92      0      0       +331.8     +42.3      +1,299.6   +8.9
 dgen          100,442      0       0      0       +192.5     +45.6      +1,195.1   +16.1
 sum           125,060      0       0      0       +689.9     +39.7      +1,679.5   +21.4
 capture_lane  9,318        2       0      0       +461.4     +58.8      +1,305.1   +26.0
@@ -340,9 +341,9 @@ accum         3,507        48      0      0       +96.4      +83.1      +1,147.1
 out           10,486       16      0      0       +252.1     +59.9      +1,212.3   +26.5
 ============  ===========  ======  =====  ======  =========  =========  =========  =========
 
-- Each of the five units routes every net with no router DRC violation, meets
-  setup and hold at both corners and passes ``check_layout.py`` at the first
-  attempt. No timing exception was added. Every port has its own minimum and
+- The reduced engine and each of the five units route every net with no
+  router DRC violation, meet setup and hold at both corners and pass
+  ``check_layout.py`` at the first attempt. No timing exception was added. Every port has its own minimum and
   maximum delay from ``layout.sdc``, and the two false paths are those of
   ``rst_ni`` and ``trig_i`` given there.
 - The image memory unit is mostly macros. Its 48 macros and their halos set
@@ -354,6 +355,8 @@ The worst paths at WC, from the final report (``signoff_paths.rpt``):
 ============  ======  ============================================  ==========================================
 Layout        Check   Start                                         End
 ============  ======  ============================================  ==========================================
+top           setup   ``u_out.square_q[1][2]``                      ``u_out.radicand_q[47]``
+top           hold    capture lane 1, ``inphase_tree_q[1][12]``     capture lane 1, ``inphase_tree_q[2][12]``
 dgen          setup   ``cfg_i`` (input port)                        ``x_lead_q[24]``
 dgen          hold    ``sum_phase_q[14]``                           ``sum_phase_q[270]``
 sum           setup   ``tx_weight_q[2]``                            ``tx_prod_q_q[31]``
@@ -389,10 +392,11 @@ out           EQUIVALENT (exit 0)    53 s        0.5 GB
 The macros of ``capture_lane``, ``accum`` and ``out`` are compared at their
 pins.
 
-The reduced engine (``top``, 284,352 cells after synthesis) has not been laid
-out to the end or proved. Its first layout was still in placement when these
-figures were taken, so its results, worst paths and proof are open checks
-(``dv/known_issues.tsv``).
+The routed netlist of the reduced engine (``top``) has not been proved equal
+to its RTL. Its layout finished after the unit proofs, and its proof through
+``sync_true.v`` was not run. This is a listed open check
+(``dv/known_issues.tsv``). The worst hold slack of ``top`` at BC (+8.9 ps)
+ends at a data pin of an A-scan bank macro.
 
 Gate-level test of the TFM engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
