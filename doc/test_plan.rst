@@ -59,6 +59,12 @@ build parameters given to make, one line per test and a closing
 ``N passed, M failed``. ``TB_SIMS`` selects the simulators. Logs are under
 ``build/<config>/tb/``. Each test has a fixed seed in ``dv/dv.mk``.
 
+``t_throughput`` runs about 820,000 cycles at the default build, twice as many
+as the next longest test, and took over three times as long in the simulator.
+It therefore runs in Verilator alone (``TB_VERILATOR_ONLY`` in ``dv/dv.mk``)
+whenever Verilator is among ``TB_SIMS``. A call with ``TB_SIMS=sim`` still
+runs it in the simulator.
+
 =================== ===========================================================
 Test                What it does
 =================== ===========================================================

@@ -54,7 +54,12 @@ TB_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 TB_VL_RUN   = +TEST=$(1) +SEED=$(TB_SEED_$(1)) +verilator+seed+$(TB_SEED_$(1)) \
   +verilator+error+limit+100 $(if $(filter t_random_init,$(1)),+verilator+rand+reset+2)
 
-TB_RESULTS := $(foreach sim,$(TB_SIMS),$(addprefix $(TB_BUILD)/$(sim)/,$(addsuffix .result,$(TB_TESTS))))
+# A long test runs in Verilator alone whenever Verilator is among the simulators.
+TB_VERILATOR_ONLY := t_throughput
+TB_SIM_TESTS       = $(if $(filter verilator,$(TB_SIMS)),$(filter-out $(TB_VERILATOR_ONLY),$(TB_TESTS)),$(TB_TESTS))
+
+TB_RESULTS := $(foreach sim,$(TB_SIMS),$(addprefix $(TB_BUILD)/$(sim)/,\
+  $(addsuffix .result,$(if $(filter sim,$(sim)),$(TB_SIM_TESTS),$(TB_TESTS)))))
 
 TEST_TARGETS += tb-test
 

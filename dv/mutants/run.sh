@@ -86,6 +86,9 @@ PY
 export -f run_one
 export out config config_dir limit
 
+# The copies differ from the tree in RTL only, so they share its DPI-C libraries.
+export SIM_LIB_DIR="$PWD/build/sim-lib"
+
 in_units() {
   [ -z "$units" ] && return 0
   local unit
