@@ -59,8 +59,9 @@ build parameters given to make, one line per test and a closing
 ``N passed, M failed``. ``TB_SIMS`` selects the simulators. Logs are under
 ``build/<config>/tb/``. Each test has a fixed seed in ``dv/dv.mk``.
 
-``t_throughput`` runs about 820,000 cycles at the default build, twice as many
-as the next longest test, and took over three times as long in the simulator.
+``t_throughput`` runs about 820,000 cycles at the default build, nearly twice
+as many as the next longest test, and took 107 s in the simulator on two cores
+against 54 s for that test and about 30 s for most others.
 It therefore runs in Verilator alone (``TB_VERILATOR_ONLY`` in ``dv/dv.mk``)
 whenever Verilator is among ``TB_SIMS``. A call with ``TB_SIMS=sim`` still
 runs it in the simulator.
