@@ -5,6 +5,11 @@ UNIT_VL_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-initial unique --x-assign unique \
                    --output-split 3000 --output-split-cfuncs 500
 
+# Binaries of a unit bench are kept by their parameters below UNIT_SHARED, so that
+# builds which run a bench with the same parameters build it once.
+UNIT_SHARED     := build/unit-shared
+UNIT_SPACE      := $(subst ,, )
+
 .PHONY: unit-always
 
 unit-always:
@@ -32,6 +37,10 @@ DGEN_TB_PARAMS = NCH=$(word 1,$(DGEN_TB_$(1))) NBEAM=$(word 2,$(DGEN_TB_$(1))) \
   NLAW=$(word 5,$(DGEN_TB_$(1)))
 DGEN_TB_SEED = $(word 6,$(DGEN_TB_$(1)))
 
+# $(call DGEN_TB_VL_BIN,config) and $(call DGEN_TB_KEY_PARAMS,key of the binary's folder)
+DGEN_TB_VL_BIN = $(UNIT_SHARED)/dgen/$(subst $(UNIT_SPACE),_,$(wordlist 1,5,$(DGEN_TB_$(1))))/V$(DGEN_TB_TOP)
+DGEN_TB_KEY_PARAMS = $(join NCH= NBEAM= CLK_PER_SAMPLE= DLY_DEPTH= NLAW=,$(subst _, ,$(1)))
+
 DGEN_TB_SIM_OPTIONS = $(foreach param,$(call DGEN_TB_PARAMS,$(1)),$(call SIM_PARAM,$(param))) \
   $(call SIM_C_INCLUDE,model) $(call SIM_C_INCLUDE,$(DGEN_TB_DIR)) \
   $(call SIM_RANDOM_INIT,npa_dgen,$(call DGEN_TB_SEED,$(1))) \
@@ -51,14 +60,14 @@ TEST_TARGETS += unit-dgen
 
 .PHONY: unit-dgen
 
-.PRECIOUS: $(DGEN_TB_BUILD)/%/verilator/V$(DGEN_TB_TOP)
+.PRECIOUS: $(UNIT_SHARED)/dgen/%/V$(DGEN_TB_TOP)
 
 # A failed build leaves no binary, so the run of that configuration reports FAIL.
-$(DGEN_TB_BUILD)/%/verilator/V$(DGEN_TB_TOP): $(DGEN_TB_DEPS)
+$(UNIT_SHARED)/dgen/%/V$(DGEN_TB_TOP): $(DGEN_TB_DEPS)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@verilator $(UNIT_VL_FLAGS) --top-module $(DGEN_TB_TOP) \
-	  $(addprefix -G,$(call DGEN_TB_PARAMS,$*)) -f $(DGEN_TB_F) $(DGEN_TB_SOURCES) \
+	  $(addprefix -G,$(call DGEN_TB_KEY_PARAMS,$*)) -f $(DGEN_TB_F) $(DGEN_TB_SOURCES) \
 	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/model -I$(CURDIR)/$(DGEN_TB_DIR)" \
 	  -Mdir $(@D) -j $(NPROC) -o V$(DGEN_TB_TOP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; rm -f $@; }
@@ -73,8 +82,12 @@ $(DGEN_TB_BUILD)/%/sim.result: $(DGEN_TB_DEPS) unit-always
 	  echo "FAIL dgen simulator $(call DGEN_TB_PARAMS,$*) (log $(@D)/sim.log)" > $@; \
 	fi
 
-$(DGEN_TB_BUILD)/%/verilator.result: $(DGEN_TB_BUILD)/%/verilator/V$(DGEN_TB_TOP) unit-always
-	@if [ -x $< ] && timeout $(UNIT_TIME_LIMIT) $< $(call DGEN_TB_VL_RUN,$*) \
+$(foreach config,$(DGEN_TB_CONFIGS),\
+  $(eval $(DGEN_TB_BUILD)/$(config)/verilator.result: $(call DGEN_TB_VL_BIN,$(config))))
+
+$(DGEN_TB_BUILD)/%/verilator.result: unit-always
+	@mkdir -p $(@D)
+	@if [ -x $(call DGEN_TB_VL_BIN,$*) ] && timeout $(UNIT_TIME_LIMIT) $(call DGEN_TB_VL_BIN,$*) $(call DGEN_TB_VL_RUN,$*) \
 	    > $(@D)/verilator.log 2>&1 && grep -q "dgen: PASSED" $(@D)/verilator.log; then \
 	  echo "PASS dgen verilator $(call DGEN_TB_PARAMS,$*)" > $@; \
 	else \

@@ -9,6 +9,7 @@ NORM_TB_SOURCES := model/npa_model.cpp model/npa_model_dsp.cpp model/npa_model_g
 NORM_TB_DEPS    := $(NORM_TB_F) $(filter-out +%,$(shell cat $(NORM_TB_F))) $(NORM_TB_SOURCES) \
                    $(wildcard model/*.h)
 NORM_TB_BUILD   := $(UNIT_BUILD)/norm
+NORM_TB_VL_BIN  := $(UNIT_SHARED)/norm/V$(NORM_TB_TOP)
 NORM_TB_SEED    ?= 1
 NORM_TB_SIMS    ?= sim verilator
 
@@ -23,10 +24,10 @@ TEST_TARGETS += unit-norm
 
 .PHONY: unit-norm
 
-.PRECIOUS: $(NORM_TB_BUILD)/verilator/V$(NORM_TB_TOP)
+.PRECIOUS: $(NORM_TB_VL_BIN)
 
 # A failed build leaves no binary, so the Verilator run reports FAIL.
-$(NORM_TB_BUILD)/verilator/V$(NORM_TB_TOP): $(NORM_TB_DEPS)
+$(NORM_TB_VL_BIN): $(NORM_TB_DEPS)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@verilator $(UNIT_VL_FLAGS) --top-module $(NORM_TB_TOP) -f $(NORM_TB_F) $(NORM_TB_SOURCES) \
@@ -44,7 +45,7 @@ $(NORM_TB_BUILD)/sim.result: $(NORM_TB_DEPS) unit-always
 	  echo "FAIL norm simulator (log $(@D)/sim.log)" > $@; \
 	fi
 
-$(NORM_TB_BUILD)/verilator.result: $(NORM_TB_BUILD)/verilator/V$(NORM_TB_TOP) unit-always
+$(NORM_TB_BUILD)/verilator.result: $(NORM_TB_VL_BIN) unit-always
 	@if [ -x $< ] && timeout $(UNIT_TIME_LIMIT) $< $(NORM_TB_VL_RUN) > $(@D)/verilator.log 2>&1 \
 	    && grep -q "norm: PASSED" $(@D)/verilator.log; then \
 	  echo "PASS norm verilator" > $@; \

@@ -16,6 +16,12 @@ TFM_DGEN_TIME    ?= 900
 TFM_DGEN_PARAMS = NCH=$(word 1,$(TFM_DGEN_$(1))) ASCAN_DEPTH=$(word 2,$(TFM_DGEN_$(1)))
 TFM_DGEN_SUITE = $(word 3,$(TFM_DGEN_$(1)))
 TFM_DGEN_SEED = $(word 4,$(TFM_DGEN_$(1)))
+
+# Binaries are kept by their parameters, so that builds with the same ones share them.
+# $(call TFM_DGEN_VL_BIN,config) and $(call TFM_DGEN_KEY_PARAMS,key of the binary's folder)
+TFM_DGEN_SHARED     := build/unit-shared/tfm_dgen
+TFM_DGEN_VL_BIN      = $(TFM_DGEN_SHARED)/$(word 1,$(TFM_DGEN_$(1)))_$(word 2,$(TFM_DGEN_$(1)))/V$(TFM_DGEN_TOP)
+TFM_DGEN_KEY_PARAMS  = $(join NCH= ASCAN_DEPTH=,$(subst _, ,$(1)))
 TFM_DGEN_ARGS = +seed=$(call TFM_DGEN_SEED,$(1)) +suite=$(call TFM_DGEN_SUITE,$(1))
 
 TFM_DGEN_SIM = $(call SIM_RUN,$(TFM_DGEN_F),$(TFM_DGEN_SOURCES),$(TFM_DGEN_TOP),\
@@ -37,14 +43,14 @@ TEST_TARGETS += unit-tfm-dgen
 
 tfm-dgen-always:
 
-.PRECIOUS: $(TFM_DGEN_BUILD)/%/verilator/V$(TFM_DGEN_TOP)
+.PRECIOUS: $(TFM_DGEN_SHARED)/%/V$(TFM_DGEN_TOP)
 
 # A failed build leaves no binary, so the run of that configuration reports FAIL.
-$(TFM_DGEN_BUILD)/%/verilator/V$(TFM_DGEN_TOP): $(TFM_DGEN_DEPS)
+$(TFM_DGEN_SHARED)/%/V$(TFM_DGEN_TOP): $(TFM_DGEN_DEPS)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@verilator $(TFM_DGEN_VL_FLAGS) --top-module $(TFM_DGEN_TOP) \
-	  $(addprefix -G,$(call TFM_DGEN_PARAMS,$*)) -f $(TFM_DGEN_F) $(TFM_DGEN_SOURCES) \
+	  $(addprefix -G,$(call TFM_DGEN_KEY_PARAMS,$*)) -f $(TFM_DGEN_F) $(TFM_DGEN_SOURCES) \
 	  -CFLAGS "-std=c++17 -O1" -Mdir $(@D) -j 4 -o V$(TFM_DGEN_TOP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; rm -f $@; }
 
@@ -58,8 +64,12 @@ $(TFM_DGEN_BUILD)/%/sim.result: $(TFM_DGEN_DEPS) tfm-dgen-always
 	  echo "FAIL tfm dgen simulator $* $(call TFM_DGEN_PARAMS,$*) (log $(@D)/sim.log)" > $@; \
 	fi
 
-$(TFM_DGEN_BUILD)/%/verilator.result: $(TFM_DGEN_BUILD)/%/verilator/V$(TFM_DGEN_TOP) tfm-dgen-always
-	@if [ -x $< ] && timeout $(TFM_DGEN_TIME) $< $(call TFM_DGEN_VL_RUN,$*) \
+$(foreach config,$(TFM_DGEN_CONFIGS),\
+  $(eval $(TFM_DGEN_BUILD)/$(config)/verilator.result: $(call TFM_DGEN_VL_BIN,$(config))))
+
+$(TFM_DGEN_BUILD)/%/verilator.result: tfm-dgen-always
+	@mkdir -p $(@D)
+	@if [ -x $(call TFM_DGEN_VL_BIN,$*) ] && timeout $(TFM_DGEN_TIME) $(call TFM_DGEN_VL_BIN,$*) $(call TFM_DGEN_VL_RUN,$*) \
 	    > $(@D)/verilator.log 2>&1 && grep -q "tfm dgen: PASSED" $(@D)/verilator.log; then \
 	  echo "PASS tfm dgen verilator $* $(call TFM_DGEN_PARAMS,$*)" > $@; \
 	else \
