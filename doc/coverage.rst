@@ -9,6 +9,12 @@ the parameters of the make call, as ``make test`` does. On 8 cores the run
 takes about six minutes, of which the build is a minute and a half and the
 longest test (``t_throughput``) about four.
 
+With ``TB_VL_COVERAGE=1`` the Verilator half of ``make test`` takes its
+results from these coverage runs instead of a build of its own, so that
+``make test coverage TB_VL_COVERAGE=1`` builds and runs the testbench in
+Verilator once. A test checks the same with or without the counters. CI runs
+the default build this way.
+
 The results are placed in ``build/<config>/coverage/``:
 
 - ``summary.txt`` holds the figures per file, the exclusions in use, every

@@ -49,8 +49,10 @@ TB_SIM_OPTIONS = $(foreach name,$(TOP_PARAM_NAMES),$(call SIM_PARAM,$(name)=$($(
 # build serves every test.
 TB_VL_DIR   := $(TB_BUILD)/verilator
 TB_VL_BIN   := $(TB_VL_DIR)/V$(TB_TOP)
+# The generated model compiles at -O1 rather than Verilator's -Os, which took more
+# than two and a half times as long on its largest files (over 72 s against 29 s).
 TB_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-initial unique --x-assign unique
+               --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O1
 TB_VL_RUN   = +TEST=$(1) +SEED=$(TB_SEED_$(1)) +verilator+seed+$(TB_SEED_$(1)) \
   +verilator+error+limit+100 $(if $(filter t_random_init,$(1)),+verilator+rand+reset+2)
 
@@ -94,6 +96,10 @@ $(TB_BUILD)/sim/%.result: $(TB_F) tb-always
 	  echo "FAIL simulator $* (log $(@D)/$*.log)" > $@; \
 	fi
 
+# With TB_VL_COVERAGE=1 the coverage runs stand for these (dv/coverage/coverage.mk).
+TB_VL_COVERAGE ?=
+
+ifneq ($(TB_VL_COVERAGE),1)
 $(TB_BUILD)/verilator/%.result: $(TB_VL_BIN) tb-always
 	@mkdir -p $(@D)
 	@if [ -x $(TB_VL_BIN) ] && timeout $(TB_TIME_LIMIT) $(TB_VL_BIN) $(call TB_VL_RUN,$*) \
@@ -102,6 +108,7 @@ $(TB_BUILD)/verilator/%.result: $(TB_VL_BIN) tb-always
 	else \
 	  echo "FAIL verilator $* (log $(@D)/$*.log)" > $@; \
 	fi
+endif
 
 # A failing test listed in dv/known_issues.tsv is reported but does not fail
 # the target.

@@ -53,6 +53,18 @@ $(COV_RUN)/%.result: $(COV_VL_BIN) coverage-always
 	  echo "FAIL $* (log $(@D)/$*.log)" > $@; \
 	fi
 
+# SHARED RUNS
+# With TB_VL_COVERAGE=1 the Verilator tests of make test are these runs, so that a
+# call of make test and make coverage builds and runs the testbench in Verilator
+# once. The counters do not change what a test checks. Only the beamformer's
+# testbench honours it, because the TFM engine's throughput test is too slow
+# with the counters.
+ifeq ($(BLOCK)$(TB_VL_COVERAGE),beamformer1)
+$(TB_BUILD)/verilator/%.result: $(COV_RUN)/%.result
+	@mkdir -p $(@D)
+	@sed 's/^\(PASS\|FAIL\) /\1 verilator /' $< > $@
+endif
+
 coverage: $(COV_RESULTS)
 	@cat $(COV_RESULTS)
 	@data="$$(sed -n 's|^PASS \(.*\)$$|$(COV_RUN)/\1.dat|p' $(COV_RESULTS))"; \
