@@ -51,8 +51,10 @@ TB_VL_DIR   := $(TB_BUILD)/verilator
 TB_VL_BIN   := $(TB_VL_DIR)/V$(TB_TOP)
 # The generated model compiles at -O1 rather than Verilator's -Os, which took more
 # than two and a half times as long on its largest files (over 72 s against 29 s).
+# With -j 2 Verilator joins the files into two units, and one core waited about
+# five minutes on the larger one, so they are joined into 16 instead.
 TB_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-               --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O1
+               --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O1 --output-groups 16
 TB_VL_RUN   = +TEST=$(1) +SEED=$(TB_SEED_$(1)) +verilator+seed+$(TB_SEED_$(1)) \
   +verilator+error+limit+100 $(if $(filter t_random_init,$(1)),+verilator+rand+reset+2)
 
