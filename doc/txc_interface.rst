@@ -29,7 +29,7 @@ T_TX        12               fire cycle to word 0 of a zero-delay element with
                              EN_LEAD 0
 T_FETCH     ``NCH`` / 4 + 11 fetch issue to the first cycle the entry is ready
                              (27 at the default build)
-T_END       2                last enable cycle of a shot to the cycle it ends
+T_END       1                last enable cycle of a shot to the cycle it ends
 =========== ================ ===================================================
 
 Ports
@@ -80,8 +80,8 @@ a length L. The element's own waveform memory supplies samples s[m] = sample
 
 A shot runs as follows, with t the cycle of the accepted trigger.
 
-#. Setup takes cycles t + 1 to t + T_SETUP. The settings EN_LEAD, EN_TAIL and
-   ALIGN active in cycle t + 1 apply to the shot.
+#. Setup takes cycles t + 1 to t + T_SETUP. The settings EN_LEAD, EN_TAIL,
+   ALIGN and ``WDOG`` active in cycle t + 1 apply to the shot.
 #. With ALIGN set, the shot fires in cycle F = s + 1, where s is the first cycle
    at or after t + T_SETUP in which ``strobe_i`` is high. With ALIGN clear,
    F = t + T_SETUP + 1. So F - t lies between T_SETUP + 1 and T_SETUP + ``CPS``
@@ -103,7 +103,8 @@ so the offset from ``trig_o`` to the emission of element e at delay D is
 T_TX + EN_LEAD + D / 16 cycles for a waveform whose content starts at sample 0.
 
 The shot ends in cycle E = max(F, L_e over the elements that are not silent) +
-T_END. It is in progress from cycle t + 1 through E - 1.
+T_END, the first cycle after its last enable. It is in progress from cycle t + 1
+through E - 1.
 
 Word value
 ~~~~~~~~~~
@@ -136,8 +137,8 @@ the top bit of a law index is its bank (0 bank A, 1 bank B).
 
 Each entry is fetched before its shot. A fetch is issued in cycle b, reads the
 sequence entry and the law, and resolves every element's delay, weight and
-descriptor. From cycle b + T_FETCH the entry is ready, and the next accepted
-trigger fires it. The fetch of the next entry is issued in the cycle in which an
+descriptor, with the table, banks and descriptors active in cycle b + 1. From
+cycle b + T_FETCH the entry is ready, and the next accepted trigger fires it. The fetch of the next entry is issued in the cycle in which an
 entry is consumed, so that it runs while the shot plays. An entry is consumed:
 
 * in its fire cycle F, when it is fired;
@@ -170,8 +171,9 @@ Triggers
 Shots come from the internal PRF timer, with ``CTRL.TRIG_EXT`` clear, or from
 ``trig_i``. The timer triggers in cycles x + k * ``PRF_PERIOD`` for k >= 1, where x
 is the cycle in which the arm is acted on. It counts only while the block is
-armed, reloads the active ``PRF_PERIOD`` at the arm and at each of its own
-triggers, and a period of 0 stops it. A timer stopped by a period of 0 gives its
+armed, and at the arm and at each of its own triggers it reloads the
+``PRF_PERIOD`` that is active in the next cycle (so a commit applied at the arm
+sets the first period). A period of 0 stops it. A timer stopped by a period of 0 gives its
 first trigger in the first cycle in which a nonzero period is active. With
 ``CTRL.TRIG_EXT`` set, ``trig_i`` first high in cycle c (low in cycle c - 1) gives a
 trigger in cycle c + 3. ``trig_i`` high in the first cycle after reset counts as a
@@ -202,16 +204,16 @@ Shot period
 Let W be the largest D_i + L over the elements that are not silent. With ALIGN
 clear, a shot whose trigger is accepted in cycle t ends in cycle
 
-   E = t + T_SETUP + T_TX + EN_LEAD + EN_TAIL + W + 4
+   E = t + T_SETUP + T_TX + EN_LEAD + EN_TAIL + W + 3
 
 (the shot window, t + 1 to E - 1), or in t + T_SETUP + 1 + T_END when every
 element is silent, and the fetch of the next entry makes it ready
 in cycle t + T_SETUP + 1 + T_FETCH. Back-to-back shots lose no cycle at the
 shortest shot period
 
-   P_min = max(T_SETUP + T_TX + EN_LEAD + EN_TAIL + W + 4, T_SETUP + 1 + T_FETCH)
+   P_min = max(T_SETUP + T_TX + EN_LEAD + EN_TAIL + W + 3, T_SETUP + 1 + T_FETCH)
 
-which is W + 20 + EN_LEAD + EN_TAIL at the default build whenever W is 12 or more.
+which is W + 19 + EN_LEAD + EN_TAIL at the default build whenever W is 13 or more.
 A trigger P_min cycles after the previous accepted one is accepted at once. With
 ALIGN set, regular strobes and a period that is a multiple of ``CPS``, every shot
 waits the same number of cycles u (0 to ``CPS`` - 1) for its strobe, and the
@@ -222,7 +224,8 @@ Disarm, abort and watchdog
 
 ``CMD.DISARM`` clears ARMED from x + 1. The shot in progress plays to its end and a
 fetch in progress runs to its end, then the block is idle. The next arm starts a
-new sweep at position 0.
+new sweep at position 0. A fetch that ends while the block is disarmed only ends
+BUSY. It makes no entry ready, skips nothing and counts nothing.
 
 ``CMD.ABORT`` acted on in cycle x ends the shot in progress in cycle x. A shot
 still in setup or waiting for its strobe never fires. A shot with F = x has fired
@@ -315,7 +318,7 @@ Event                           Cause                                        Cyc
 ``CNT_OVERRUN``, IRQ.OVERRUN    a trigger while a shot is in progress        the trigger cycle
 ``CNT_SWEEPS``, IRQ.SWEEP_END   the last entry of a sweep is consumed        that cycle
 ``CNT_SKIPPED``, ERR.BANK       an entry is skipped                          b + T_FETCH
-``CNT_CLIPPED``, ERR.CLIP       a shot ends in which a word was clipped      E, or x of an abort
+``CNT_CLIPPED``, ERR.CLIP       a shot ends in which a word was clipped      E
 IRQ.COMMIT                      a commit applies or is refused               c
 IRQ.SWAP                        a swap applies or is refused                 c
 IRQ.ABORT_END                   ``CMD.ABORT`` acted on                       x
@@ -334,8 +337,8 @@ When a clearing write is served in the same cycle as an event, the event wins: t
 bit stays set, or the counter restarts at 1. ERR.STROBE is checked on every strobe,
 armed or not, and the first strobe after reset is never in error. The strobe check
 does not move any shot, whose timing follows the strobes as they come. A clipped
-shot counts once however many of its words were clipped. A shot ended by an abort
-counts as clipped when a word left clipped before cycle x + 1.
+shot counts once however many of its words were clipped. A shot ended by an abort is
+never counted as clipped and does not set ERR.CLIP.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -372,9 +375,9 @@ STATUS fields read as follows.
   abort, and from the cycle after the end of a single sweep.
 * BUSY is 1 while a shot is in progress (t + 1 to E - 1) or a fetch is in progress
   (b + 1 to b + T_FETCH - 1).
-* NEXT_READY is 1 from b + T_FETCH of a fetch that loaded an entry, and 0 from the
-  cycle after that entry is fired, abandoned or dropped by a disarm, an abort or
-  the end of a sweep.
+* NEXT_READY is 1 from b + T_FETCH of a fetch that loaded an entry while the
+  block is armed, and 0 from the cycle after that entry is fired or abandoned, and
+  from x + 1 of a disarm or an abort.
 * HELD is 1 while a trigger is held.
 * COMMIT_PENDING and SWAP_PENDING are 1 from h + 2 of the request to c.
 * PHASE is 1 (setup) from t + 1 to t + T_SETUP, 2 (wait) from t + T_SETUP + 1 to

@@ -145,7 +145,7 @@
 #define NPA_TXC_T_SETUP             4u
 #define NPA_TXC_T_TX                12u
 #define NPA_TXC_T_FETCH(nch)        ((uint32_t)(nch) / 4u + 11u)
-#define NPA_TXC_T_END               2u
+#define NPA_TXC_T_END               1u
 #define NPA_TXC_WEIGHT_MAX          1023
 #define NPA_TXC_EN_MAX              63u
 

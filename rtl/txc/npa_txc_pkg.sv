@@ -15,7 +15,7 @@ package npa_txc_pkg;
   localparam int unsigned TxcTTx = 12;  // fire cycle F to word 0 of a zero-delay element
   localparam int unsigned TxcTSetup = 4;  // accepted trigger to the first possible fire
   localparam int unsigned TxcFetchExtra = 11;  // T_FETCH = NCH/4 + 11, issue to next-shot ready
-  localparam int unsigned TxcShotEndLat = 2;  // last enable cycle to the end of a shot
+  localparam int unsigned TxcTEnd = 1;  // last enable cycle to the end of a shot
   localparam int unsigned TxcWdogReset = 4096;
 
   // ROUNDING
