@@ -224,8 +224,10 @@ Disarm, abort and watchdog
 
 ``CMD.DISARM`` clears ARMED from x + 1. The shot in progress plays to its end and a
 fetch in progress runs to its end, then the block is idle. The next arm starts a
-new sweep at position 0. A fetch that ends while the block is disarmed only ends
-BUSY. It makes no entry ready, skips nothing and counts nothing.
+new sweep at position 0. Only an armed block consumes entries, so a shot that
+fires or is abandoned after the disarm issues no fetch and ends no sweep, and a
+fetch that ends while the block is disarmed only ends BUSY. It makes no entry
+ready, skips nothing and counts nothing.
 
 ``CMD.ABORT`` acted on in cycle x ends the shot in progress in cycle x. A shot
 still in setup or waiting for its strobe never fires. A shot with F = x has fired
