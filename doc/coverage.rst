@@ -242,7 +242,7 @@ File                                Lines             Branches
 ``npa_chan_trim.sv``                11/11 (100%)      12/12 (100%)
 ``npa_isqrt.sv``                    5/5 (100%)        8/8 (100%)
 ``npa_adder_tree.sv``               3/3 (100%)        none
-``tfm/npa_tfm_regs_axi.sv``         7/8 (87.5%)       21/22 (95.5%)
+``lib/npa_axil_slave.sv``           7/8 (87.5%)       21/22 (95.5%)
 ``tfm/npa_tfm_regs_table.sv``       6/6 (100%)        6/6 (100%)
 ``tfm/npa_tfm_regs_events.sv``      9/9 (100%)        10/10 (100%)
 ``tfm/npa_tfm_regs.sv``             36/36 (100%)      45/46 (97.8%)
@@ -268,7 +268,7 @@ Six points were never reached, in the run with ``t_tfm_abort_last_beat``,
 which reaches the abort at a frame's last beat. The default arms of the slave state and the
 shot phase need a code that no state uses. The others need these stimuli:
 
-- ``npa_tfm_regs_axi.sv`` line 127, a response held for a cycle by a low
+- ``npa_axil_slave.sv`` line 127, a response held for a cycle by a low
   BREADY or RREADY;
 - ``npa_tfm_regs.sv`` line 510, a write to an overrange register;
 - ``npa_tfm_seq.sv`` line 219, a frame found empty in setup;

@@ -628,7 +628,7 @@ specification:
   arrive later in four consecutive cycles. Both aborts come together, as the
   sequencer drives them, at any time until the unit reports the frame done.
   ``tready`` is free.
-- ``npa_tfm_regs_axi`` with a free register file behind it, a free master that
+- ``npa_axil_slave`` with a free register file behind it, a free master that
   holds each valid and its payload until it is taken, and two flops in front of
   its reset that stand in for the reset synchronizer of the top.
 
@@ -694,7 +694,7 @@ Proof                           Unit and size                                Kin
 ``npa_tfm_accum-pix16``         ``npa_tfm_accum``, 16 pixels, ``NCH`` 16     full proof (PDR)   8 s
 ``npa_tfm_accum-pix32``         ``npa_tfm_accum``, 32 pixels, ``NCH`` 16     full proof (PDR)   26 s
 ``npa_tfm_accum-pix16_reach``   a last transmit of more than one group       reached            2 s
-``npa_tfm_regs-axil``           ``npa_tfm_regs_axi``                         full proof (PDR)   1 s
+``npa_tfm_regs-axil``           ``npa_axil_slave``                           full proof (PDR)   1 s
 ``npa_tfm_regs-axil_reach``     a read completed on the register port        reached            1 s
 ``npa_tfm_out-beats1``          ``npa_tfm_out``, frames of 1 beat            full proof (PDR)   11 s
 ``npa_tfm_out-beats3``          ``npa_tfm_out``, frames of 3 beats           full proof (PDR)   138 s

@@ -608,7 +608,7 @@ Invariants
 Registers
 ---------
 
-``npa_tfm_regs`` holds the register file, and ``npa_tfm_regs_axi`` in front of
+``npa_tfm_regs`` holds the register file, and ``npa_axil_slave`` in front of
 it takes one AXI4-Lite transaction at a time. The slave has three states:
 
 ========== ================================================================

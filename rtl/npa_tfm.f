@@ -10,7 +10,7 @@ rtl/lib/npa_reset_sync.sv
 rtl/npa_chan_trim.sv
 rtl/npa_isqrt.sv
 rtl/npa_adder_tree.sv
-rtl/tfm/npa_tfm_regs_axi.sv
+rtl/lib/npa_axil_slave.sv
 rtl/tfm/npa_tfm_regs_table.sv
 rtl/tfm/npa_tfm_regs_events.sv
 rtl/tfm/npa_tfm_regs.sv

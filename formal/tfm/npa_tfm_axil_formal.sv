@@ -51,7 +51,7 @@ module npa_tfm_axil_formal
   logic [  AxiDw-1:0] req_wdata;
   logic [AxiDw/8-1:0] req_wstrb;
 
-  npa_tfm_regs_axi u_dut (
+  npa_axil_slave u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .s_axil_awaddr_i (awaddr_i),
@@ -129,7 +129,7 @@ module npa_tfm_axil_formal
     end
   end
 
-  npa_tfm_regs_axi u_alt (
+  npa_axil_slave u_alt (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .s_axil_awaddr_i (awaddr_i),

@@ -1,7 +1,7 @@
 // Binds the TFM proof checkers into the design so that the testbench runs them as assertions.
 bind npa_tfm_top npa_axil_check u_axil_check (.*);
 
-bind npa_tfm_regs_axi npa_tfm_regs_req_check u_req_check (.*);
+bind npa_axil_slave npa_tfm_regs_req_check u_req_check (.*);
 
 bind npa_tfm_accum npa_tfm_accum_check #(
     .NPIX_MAX(NPIX_MAX)

@@ -24,7 +24,7 @@ setundef -anyseq -undriven
 [file regs_files.f]
 rtl/npa_pkg.sv
 rtl/tfm/npa_tfm_pkg.sv
-rtl/tfm/npa_tfm_regs_axi.sv
+rtl/lib/npa_axil_slave.sv
 formal/npa_axil_check.sv
 formal/tfm/npa_tfm_regs_req_check.sv
 formal/tfm/npa_tfm_axil_formal.sv

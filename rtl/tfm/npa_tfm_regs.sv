@@ -175,7 +175,7 @@ module npa_tfm_regs
   logic               resp_err;
   logic [  AxiDw-1:0] resp_rdata;
 
-  npa_tfm_regs_axi u_axi (
+  npa_axil_slave u_axi (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .s_axil_awaddr_i (s_axil_awaddr_i),

@@ -1,39 +1,39 @@
-// AXI4-Lite slave of the TFM register file, one transaction at a time.
+// AXI4-Lite register slave, one transaction at a time, shared by the companion blocks.
 `include "npa_assert.svh"
 
-module npa_tfm_regs_axi
-  import npa_tfm_pkg::*;
-(
-    input logic clk_i,
-    input logic rst_ni,
-
+module npa_axil_slave #(
+    parameter int unsigned ADDR_W = 12,
+    parameter int unsigned DATA_W = 32
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
     // AXI4-LITE SLAVE
-    input  logic [  AxiAw-1:0] s_axil_awaddr_i,
-    input  logic               s_axil_awvalid_i,
-    output logic               s_axil_awready_o,
-    input  logic [  AxiDw-1:0] s_axil_wdata_i,
-    input  logic [AxiDw/8-1:0] s_axil_wstrb_i,
-    input  logic               s_axil_wvalid_i,
-    output logic               s_axil_wready_o,
-    output logic [        1:0] s_axil_bresp_o,
-    output logic               s_axil_bvalid_o,
-    input  logic               s_axil_bready_i,
-    input  logic [  AxiAw-1:0] s_axil_araddr_i,
-    input  logic               s_axil_arvalid_i,
-    output logic               s_axil_arready_o,
-    output logic [  AxiDw-1:0] s_axil_rdata_o,
-    output logic [        1:0] s_axil_rresp_o,
-    output logic               s_axil_rvalid_o,
-    input  logic               s_axil_rready_i,
+    input  logic [  ADDR_W-1:0] s_axil_awaddr_i,
+    input  logic                s_axil_awvalid_i,
+    output logic                s_axil_awready_o,
+    input  logic [  DATA_W-1:0] s_axil_wdata_i,
+    input  logic [DATA_W/8-1:0] s_axil_wstrb_i,
+    input  logic                s_axil_wvalid_i,
+    output logic                s_axil_wready_o,
+    output logic [         1:0] s_axil_bresp_o,
+    output logic                s_axil_bvalid_o,
+    input  logic                s_axil_bready_i,
+    input  logic [  ADDR_W-1:0] s_axil_araddr_i,
+    input  logic                s_axil_arvalid_i,
+    output logic                s_axil_arready_o,
+    output logic [  DATA_W-1:0] s_axil_rdata_o,
+    output logic [         1:0] s_axil_rresp_o,
+    output logic                s_axil_rvalid_o,
+    input  logic                s_axil_rready_i,
 
     // REQUEST TO THE REGISTER FILE
-    output logic               req_valid_o,  // one cycle per transaction
-    output logic               req_write_o,
-    output logic [  AxiAw-1:0] req_addr_o,
-    output logic [  AxiDw-1:0] req_wdata_o,
-    output logic [AxiDw/8-1:0] req_wstrb_o,
-    input  logic               resp_err_i,   // same cycle as the request
-    input  logic [  AxiDw-1:0] resp_rdata_i
+    output logic                req_valid_o,  // one cycle per transaction
+    output logic                req_write_o,
+    output logic [  ADDR_W-1:0] req_addr_o,
+    output logic [  DATA_W-1:0] req_wdata_o,
+    output logic [DATA_W/8-1:0] req_wstrb_o,
+    input  logic                resp_err_i,   // same cycle as the request
+    input  logic [  DATA_W-1:0] resp_rdata_i
 );
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -45,33 +45,33 @@ module npa_tfm_regs_axi
     AxiResp
   } axi_state_e;
 
-  axi_state_e               state_q;
-  axi_state_e               state_d;
-  logic                     aw_have_q;
-  logic                     aw_have_d;
-  logic                     w_have_q;
-  logic                     w_have_d;
-  logic                     ar_have_q;
-  logic                     ar_have_d;
-  logic                     write_q;
-  logic                     write_d;
-  logic                     bvalid_q;
-  logic                     bvalid_d;
-  logic                     rvalid_q;
-  logic                     rvalid_d;
-  logic       [        1:0] resp_q;
-  logic       [        1:0] resp_d;
-  logic       [  AxiDw-1:0] rdata_q;
-  logic       [  AxiDw-1:0] rdata_d;
-  logic       [  AxiAw-1:0] awaddr_q;
-  logic       [  AxiAw-1:0] araddr_q;
-  logic       [  AxiDw-1:0] wdata_q;
-  logic       [AxiDw/8-1:0] wstrb_q;
+  axi_state_e                state_q;
+  axi_state_e                state_d;
+  logic                      aw_have_q;
+  logic                      aw_have_d;
+  logic                      w_have_q;
+  logic                      w_have_d;
+  logic                      ar_have_q;
+  logic                      ar_have_d;
+  logic                      write_q;
+  logic                      write_d;
+  logic                      bvalid_q;
+  logic                      bvalid_d;
+  logic                      rvalid_q;
+  logic                      rvalid_d;
+  logic       [         1:0] resp_q;
+  logic       [         1:0] resp_d;
+  logic       [  DATA_W-1:0] rdata_q;
+  logic       [  DATA_W-1:0] rdata_d;
+  logic       [  ADDR_W-1:0] awaddr_q;
+  logic       [  ADDR_W-1:0] araddr_q;
+  logic       [  DATA_W-1:0] wdata_q;
+  logic       [DATA_W/8-1:0] wstrb_q;
 
-  logic                     aw_hs;
-  logic                     w_hs;
-  logic                     ar_hs;
-  logic                     idle;
+  logic                      aw_hs;
+  logic                      w_hs;
+  logic                      ar_hs;
+  logic                      idle;
 
   // READY
   // Every ready is a function of flops only. The internal reset gates them, so they are
