@@ -25,9 +25,9 @@ package npa_txc_pkg;
   localparam int unsigned TxcProductShift = TxcCoefFracW + TxcWeightFracW;
 
   typedef struct packed {
-    logic [TxcWaveIdxW-1:0]      wave;
+    logic [TxcWaveIdxW-1:0]       wave;
     logic signed [TxcWeightW-1:0] weight;
-    logic [TxcDelayW-1:0]        delay;
+    logic [TxcDelayW-1:0]         delay;
   } txc_law_entry_t;  // also one 32-bit word of LAW_DATA, bit 31 zero
 
   typedef struct packed {
@@ -36,9 +36,9 @@ package npa_txc_pkg;
   } txc_desc_t;
 
   typedef struct packed {
-    logic [TxcDelayW-1:0]        delay;
+    logic [TxcDelayW-1:0]         delay;
     logic signed [TxcWeightW-1:0] weight;
-    txc_desc_t                   desc;
+    txc_desc_t                    desc;
   } txc_load_t;  // one element's resolved next-shot entry
 
   // BUS
@@ -128,8 +128,8 @@ package npa_txc_pkg;
   localparam int unsigned TxcSeqPosW = 9;
 
   typedef struct packed {
-    logic [TxcSeqLenW-1:0] seq_len;  // bits 25:16
-    logic [1:0]            banks;  // bits 2:1, bank A bit 0, bank B bit 1
+    logic [TxcSeqLenW-1:0] seq_len;    // bits 25:16
+    logic [1:0]            banks;      // bits 2:1, bank A bit 0, bank B bit 1
     logic                  table_sel;  // bit 0
   } txc_sweep_t;
 
