@@ -1,8 +1,11 @@
-# BLOCK picks the beamformer (npa_top) or the TFM engine (npa_tfm_top).
+# BLOCK picks the beamformer (npa_top), the TFM engine (npa_tfm_top) or the coded transmit
+# beamformer (npa_txc_top).
 BLOCK ?= beamformer
 
 ifeq ($(BLOCK),tfm)
 include tfm.mk
+else ifeq ($(BLOCK),txc)
+include txc.mk
 else ifeq ($(BLOCK),beamformer)
 
 NCH            ?= 64
@@ -87,5 +90,5 @@ clean:
 	rm -rf build
 
 else
-$(error BLOCK must be beamformer or tfm)
+$(error BLOCK must be beamformer, tfm or txc)
 endif
