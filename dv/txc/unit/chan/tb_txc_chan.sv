@@ -22,7 +22,7 @@ module tb_txc_chan
   logic clk = 1'b0;
   logic rst_ni = 1'b1;
 
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
 
   // DUT
   logic                     next_we;
@@ -486,7 +486,7 @@ module tb_txc_chan
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     idle_inputs();
-    #0.5 rst_ni = 1'b0;
+    #2 rst_ni = 1'b0;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
     step();
