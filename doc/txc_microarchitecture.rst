@@ -1,0 +1,213 @@
+Coded transmit beamformer microarchitecture
+===========================================
+
+Every element has its own channel (``npa_txc_chan``) with its waveform memory, a
+row reader, the start and enable timing of the shot and a weighted 4-tap cubic
+interpolator. Between shots the fetch (``npa_txc_fetch``) reads the law of the
+next entry from the law memory (``npa_txc_lawmem``), four elements a row, and
+loads each channel's next-shot registers over the load bus. A fire then turns
+the next-shot entry of every channel into the current one in the same cycle.
+
+::
+
+   regs --> lawmem --rows--> fetch --load bus--> chan x NCH --> tx_data_o, tx_en_o
+                               ^                   ^
+   seq ------- start ----------+---- fire, abort --+
+
+Shared definitions are in ``rtl/txc/npa_txc_pkg.sv``. The interpolator reads the
+16-phase cubic table of ``rtl/npa_interp_pkg.sv``, the table of the beamformer's
+fractional sum. Both memories are ``npa_ram_1rw`` wrappers.
+
+Channel
+-------
+
+Ports
+~~~~~
+
+=================== ====== ======================= ==========================================
+Port                Dir    Type                    Meaning
+=================== ====== ======================= ==========================================
+``next_we_i``       in     1                       loads ``next_i`` into the next-shot registers
+``next_i``          in     ``txc_load_t``          delay, weight and resolved descriptor
+``fire_i``          in     1                       pulse in the fire cycle F
+``en_lead_i``       in     6                       EN_LEAD, taken with ``fire_i``
+``en_tail_i``       in     6                       EN_TAIL, taken with ``fire_i``
+``abort_i``         in     1                       pulse, ends the shot
+``busy_o``          out    1                       shot in progress
+``clip_o``          out    1                       high with a saturated word
+``tx_data_o``       out    ``DAC_W``               word, two's complement
+``tx_en_o``         out    1                       transmit enable
+``wave_req_i``      in     1                       waveform memory access
+``wave_we_i``       in     1                       write
+``wave_row_i``      in     log2(``WAVE_DEPTH``/4)  row
+``wave_wdata_i``    in     4 x ``DAC_W``           sample 0 in the low bits
+``wave_rdata_o``    out    4 x ``DAC_W``           row read two cycles earlier
+=================== ====== ======================= ==========================================
+
+Shot timing
+~~~~~~~~~~~
+
+The fire takes the next-shot registers as they are in cycle F, with EN_LEAD and
+EN_TAIL. A load in cycle F itself is for the shot after. With D_i the integer
+part of the delay, f its phase, L the waveform length and S = D_i + EN_LEAD, one
+counter runs from the fire and every event is an equality with a time that is
+summed at the fire:
+
+============================== ============================================
+Cycle                          Event
+============================== ============================================
+F                              next-shot entry taken, ``busy_o`` high
+F + 1 to F + 4                 coefficient times weight products, one a cycle
+F + 11 + D_i                   ``tx_en_o`` high
+F + 3 + S + 4r                 row r of the waveform read
+F + 5 + S + k                  sample k enters the window, k = 0 to L + 2
+F + 12 + S + n                 word n on ``tx_data_o``, n = -1 to L + 1
+F + 13 + S + L + EN_TAIL       last cycle of ``tx_en_o`` and ``busy_o``
+============================== ============================================
+
+Word 0 of a zero-delay element with EN_LEAD 0 therefore leaves in F + 12, which
+is T_TX. The counter is 14 bits wide at a ``WAVE_DEPTH`` of 4,096, enough for
+the largest delay (4,095 + 15/16), a full-length waveform and EN_LEAD and EN_TAIL
+of 63. An element with weight zero stays idle, so its ``busy_o`` is high in F
+only.
+
+``abort_i`` in cycle x clears the counter, the row reader and the word valids,
+so ``tx_en_o``, ``tx_data_o``, ``clip_o`` and ``busy_o`` are low from x + 1. An
+abort in the fire cycle drops the fire. A fire while the channel is busy and a
+waveform access while it is busy are assertion failures.
+
+Row reader
+~~~~~~~~~~
+
+The reader holds the row address and the count of rows left, ceil(L / 4). It
+reads one row every four cycles into a row register, and a two-bit cycle count
+picks the sample of that row for the window. The stream lasts L + 3 cycles for
+words -1 to L + 1, and it sends zeros from sample L on, so rows past the
+waveform are never read and samples of the last row beyond its length count as
+zero. While a shot is in progress the reader owns the memory port, and
+firmware accesses are ignored.
+
+Interpolator
+~~~~~~~~~~~~
+
+``npa_txc_interp`` folds the weight into the coefficients. In the four cycles
+after the fire one 16 x 11 multiplier forms fold[k] = c[f][k] w, and the four
+products are ready in F + 5, before the first product stage of any shot. Since
+the largest coefficient magnitude is 2^14, fold[k] fits in 25 bits for every
+11-bit weight. The folded sum is exactly w a of the specification, so the
+result matches the formula bit for bit and each channel needs four multipliers
+in the sample path instead of five.
+
+The window shifts every cycle and takes zeros between streams, so every shot
+starts with it cleared. Widths at ``DAC_W`` = 14:
+
+===== =========================================== ================
+Stage Operation                                   Result
+===== =========================================== ================
+1     window s[n+1], s[n], s[n-1], s[n-2]         4 x 14
+2     fold[k] x s[n-2+k]                          4 x 39
+3     pair sums                                   2 x 40
+4     sum p = w a                                 40
+5     (p + 2^23) >>> 24                           16
+6     saturate to -M .. M, M = 2^(DAC_W-1) - 1    14, registered
+===== =========================================== ================
+
+Widths scale with ``DAC_W`` (products 25 + ``DAC_W`` bits). The rounding is
+half up on the full-precision sum and the saturation is symmetric, so the code
+-2^(DAC_W-1) never leaves the channel. ``clip_o`` is high in the cycle of the
+saturated word. The output register is cleared outside the word window, so no
+word and no clip leaves outside words -1 to L + 1.
+
+Waveform memory
+~~~~~~~~~~~~~~~
+
+One ``npa_ram_1rw`` of ``WAVE_DEPTH`` / 4 rows of four ``DAC_W``-bit samples
+per channel (at ``WAVE_DEPTH`` 1,024 and ``DAC_W`` 12, 256 x 48 bits). A write
+in cycle t takes effect at the end of t. A read in cycle t loads the row
+register at the end of t + 1, so ``wave_rdata_o`` holds the row from t + 2 until
+the next read of that memory.
+
+Law memory
+----------
+
+Two banks, each one ``npa_ram_1rw`` of ``NLAW`` / 2 x ``NCH`` / 4 rows of four
+31-bit law entries (124 bits, element 4g + j in bits 31j to 31j + 30). The row of
+group g of law l in its bank is (l mod ``NLAW`` / 2) x ``NCH`` / 4 + g. At the
+default build a bank is 2,048 x 124 bits.
+
+The fetch port always wins the bank it reads. ``reg_gnt_o`` is high in a cycle
+with ``reg_req_i`` unless the fetch reads the same bank in that cycle. A refused
+request has no effect and is held by the register side. A granted write takes
+effect at the end of its cycle. Both ports have a read latency of one cycle:
+``fetch_rvalid_o`` or ``reg_rvalid_o`` and the data are valid in the cycle after
+the request, and the data stay only until the next read of that bank.
+
+Fetch
+-----
+
+With G = ``NCH`` / 4 and ``start_i`` in cycle s:
+
+================= ==========================================================
+Cycle             Step
+================= ==========================================================
+s                 law, select and bank allowance sampled; first address
+                  (law mod ``NLAW`` / 2) x G formed
+s + 1             ``skip_o`` if the law's bank is not allowed, then idle
+s + 1 to s + G    one row read a cycle, group g in s + 1 + g
+s + 2 to s + G+1  rows returned by the law memory
+s + 3 to s + G+2  row register
+s + 4 to s + G+3  ``load_valid_o`` with group g in s + 4 + g
+s + G + 5         ``done_o``
+================= ==========================================================
+
+In the resolve stage each entry's waveform index is XORed with the select and
+masked to log2(``NWAVE``) bits, and the descriptor of that index is looked up
+in ``desc_i``. ``desc_i`` is read from s + 3 on, so it must hold the sweep's
+descriptors from s + 1 to ``done_o``. A commit applied at the edge that ends
+cycle s is therefore seen. ``busy_o`` is high from s + 1 through the cycle of
+``done_o`` or ``skip_o``, and the next ``start_i`` may come in the cycle after.
+
+``done_o`` comes two cycles after the last load, so the top may register the
+load bus once. The channel needs nothing between a load and a fire, because the
+weight is folded after the fire. The fetch takes G + 5 cycles from ``start_i``
+to ``done_o``.
+
+Unit tests and synthesis
+------------------------
+
+``make BLOCK=txc unit-txc-chan`` runs the channel testbench in the simulator
+and in Verilator at the build's ``DAC_W`` and ``WAVE_DEPTH``, at 8 and 256 and
+at 14 and 4,096. Expected words, enables, clips and busy come from a function
+of the testbench written from the word and enable formulas of the
+specification, and are checked in every cycle. The shots are random waveforms,
+delays with every phase and random EN_LEAD and EN_TAIL (0 and 63 among them),
+a zero delay at phase 15/16 with a full-scale first sample, one-sample
+waveforms, weights 0, -1,023 and 1,023, full-scale waveforms that overshoot,
+the largest delay with a waveform of ``WAVE_DEPTH`` samples and EN_LEAD and
+EN_TAIL at 63, aborts in the lead, in play and in the tail, and back-to-back
+shots fired as soon as ``busy_o`` falls, with the next entry loaded during
+play or in the fire cycle. The seeds are fixed.
+
+``make BLOCK=txc unit-txc-fetch`` runs the fetch with the law memory at the
+build's ``NCH``, ``NWAVE`` and ``NLAW``, at 16, 2 and 32 and at 128, 16 and 256.
+It writes every law through the register port, fetches random entries with
+every select and every bank allowance, and checks each load against the
+entries written, the timing of ``busy_o``, ``done_o`` and ``skip_o``, and
+register reads that meet the fetch.
+
+``make BLOCK=txc synth-txc-chan`` synthesizes one channel at ``DAC_W`` 14 and
+``WAVE_DEPTH`` 4,096 with ``syn/txc_unit.sdc`` (the port budgets of the block,
+no trigger input):
+
+===================================== =======================
+Figure                                Value
+===================================== =======================
+cells                                 4,566
+registers                             674
+cell area                             3,432 um2
+memory                                4 x fakeram_256x64
+clock 2,600 ps, layout estimate       met, 9 ps to spare
+latest path                           window to product
+===================================== =======================
+
+Synthesis trades spare time for area, so the met clock shows a small margin.
