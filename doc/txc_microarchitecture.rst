@@ -184,7 +184,7 @@ delays with every phase and random EN_LEAD and EN_TAIL (0 and 63 among them),
 a zero delay at phase 15/16 with a full-scale first sample, one-sample
 waveforms, weights 0, -1,023 and 1,023, full-scale waveforms that overshoot,
 the largest delay with a waveform of ``WAVE_DEPTH`` samples and EN_LEAD and
-EN_TAIL at 63, aborts in the lead, in play and in the tail, and back-to-back
+EN_TAIL at 63, aborts and resets in the lead, in play and in the tail, and back-to-back
 shots fired as soon as ``busy_o`` falls, with the next entry loaded during
 play or in the fire cycle. The seeds are fixed.
 

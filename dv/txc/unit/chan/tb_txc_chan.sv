@@ -430,6 +430,34 @@ module tb_txc_chan
     shot(sh, TxcTTx);
   endtask
 
+  // Resets in the lead, in play and in the tail. The reset falls in the middle of a cycle, so
+  // that cycle may still show the shot, and from the next one every output is zero.
+  task automatic reset_in_shot(shot_t sh, int after);
+    wait_idle();
+    load(sh);
+    step();
+    fire_now(sh);
+    step();
+    repeat (after - 1) step();
+    shots[$].abort = cyc - 1;
+    rst_ni = 1'b0;
+    repeat (3) step();
+    rst_ni = 1'b1;
+    step();
+    wait_idle();
+    repeat (2) step();
+  endtask
+
+  task automatic test_reset();
+    shot_t sh;
+    sh = make_shot(9 * 16 + 12, -700, 5, 33, 40, 50);
+    reset_in_shot(sh, 20);
+    reset_in_shot(sh, TxcTTx + 40 + 9 + 10);
+    reset_in_shot(sh, TxcTTx + 40 + 9 + 33 + 2 + 25);
+    // the waveform memory keeps its rows through a reset
+    shot(sh);
+  endtask
+
   // Back-to-back shots, the next entry loaded during play and fired as soon as busy falls.
   task automatic test_back_to_back(int count);
     shot_t current;
@@ -503,6 +531,8 @@ module tb_txc_chan
     $display("txc chan: overshoot shots done at cycle %0d", cyc);
     test_abort();
     $display("txc chan: abort shots done at cycle %0d", cyc);
+    test_reset();
+    $display("txc chan: reset shots done at cycle %0d", cyc);
     test_longest();
     $display("txc chan: longest shots done at cycle %0d", cyc);
 
