@@ -18,6 +18,50 @@ Shared definitions are in ``rtl/txc/npa_txc_pkg.sv``. The interpolator reads the
 16-phase cubic table of ``rtl/npa_interp_pkg.sv``, the table of the beamformer's
 fractional sum. Both memories are ``npa_ram_1rw`` wrappers.
 
+The control units and the support modules they use are:
+
+======================== ==============================================================
+Unit                     Job
+======================== ==============================================================
+``npa_txc_regs``         register file, commands, shadowed settings and their commit,
+                         sweep configuration and swap, read multiplexer
+``npa_txc_regs_events``  ERR, IRQ_STATUS and the five event counters
+``npa_txc_regs_mem``     firmware ports of the law memory, the sequence tables and the
+                         waveform memories, and the two sequence table RAMs
+``npa_axil_slave``       AXI4-Lite slave, shared with the TFM engine
+``npa_txc_seq``          triggers, PRF timer, strobe check, fetch issue, shot phases,
+                         watchdog, sweep position and boundary, abort
+``npa_txc_lawmem``       law memory, two banks of one-port RAM
+``npa_txc_fetch``        reads a law row by row and drives the load bus
+``npa_txc_chan``         waveform memory, shot timing and interpolation of one element
+``npa_txc_top``          reset, load bus register, element flags, output blanking
+======================== ==============================================================
+
+Unit contract
+-------------
+
+The units meet at the ports below, and the timing that each side relies on is
+fixed here.
+
+* The fetch answers every ``start_i`` with one ``done_o`` or one ``skip_o`` within
+  ``NCH`` / 4 + 8 cycles, and its ``busy_o`` has fallen by then. The sequencer
+  issues no ``start_i`` while a fetch runs.
+* The load bus is registered once in the top before it reaches the elements, so a
+  load lands on an element one cycle after ``load_valid_o``. The fetch holds
+  ``done_o`` back for that cycle.
+* The lawmem register port reads with a latency of one cycle (``reg_rvalid_o``
+  one cycle after a granted read), and the fetch wins a bank in any cycle it reads
+  it.
+* An element's waveform port returns a row two cycles after ``wave_req_i``
+  (``wave_rdata_o`` is registered behind the RAM). The register file raises
+  ``wave_req_i`` only while every element's ``busy_o`` has been low for a cycle.
+* ``fire_i`` is a one-cycle pulse in F. ``abort_i`` reaches the elements in x + 1
+  of an abort acted on in x, so an element never sees its fire and its abort in
+  the same cycle. The element must fall silent within two cycles of ``abort_i``.
+* ``busy_o`` of an element is high from F while it plays, and the register file
+  uses it only to hold off waveform accesses. The end of a shot is timed by the
+  sequencer alone.
+
 Channel
 -------
 
@@ -171,6 +215,73 @@ cycle s is therefore seen. ``busy_o`` is high from s + 1 through the cycle of
 load bus once. The channel needs nothing between a load and a fire, because the
 weight is folded after the fire. The fetch takes G + 5 cycles from ``start_i``
 to ``done_o``.
+
+Sequencer
+---------
+
+The sequencer keeps the sweep position, the fetch counter and the shot phase in
+flops, and all three move in the same cycle.
+
+A fetch is issued in cycle b at an arm, in the fire cycle of the entry before it,
+in the cycle a shot is abandoned and at the end of a fetch that skipped. The fetch
+counter runs from 1 in b + 1 to T_FETCH (``NCH`` / 4 + 11) in b + T_FETCH. It reads
+the active sequence table in b + 1, starts the fetch unit with the table word in
+b + 2 and, in b + T_FETCH, either makes the entry ready or consumes it as skipped.
+Because the end cycle is counted and does not wait for ``done_o``, every fetch
+takes the same time, and a trigger that waits for it is accepted in a cycle that
+the specification can state. The margin of three cycles over the fetch unit's
+bound covers the table read and the load register.
+
+While a fetch loads, the sequencer watches the load bus and keeps the largest
+floor(D) + L over the elements whose weight is not zero. At the fire decision it
+loads the play counter with T_TX + EN_LEAD + that span + 1 + EN_TAIL, which is the
+distance from F to the last enable of the shot. The shot ends one cycle after the
+counter reaches zero. So the next trigger is accepted exactly one cycle after the
+last enable, whatever the elements' pipelines hold, and ``busy_o`` of the elements
+is needed only for the waveform port. An assertion in the top checks that no
+element's enable is high when the play phase ends.
+
+The fire decision is made from the last setup cycle on, with the strobe of that
+cycle, and the fire flop gives F one cycle later. ``trig_o`` and the elements'
+``fire_i`` are that flop. The watchdog counts the failed strobe checks of the
+decision cycles, and the abandon flop gives the cycle a.
+
+============== =====================================================================
+Phase          Flops that move
+============== =====================================================================
+idle           a trigger, held or new, is accepted when the next entry is ready
+setup          EN_LEAD, EN_TAIL, ALIGN and WDOG are latched in the first cycle
+wait           the watchdog counts down on each cycle without a strobe
+play           the play counter counts down to the last enable
+============== =====================================================================
+
+An abort sets the blanking flop in the top for the cycles from x + 1 to the next
+fire, which forces every word to zero and every enable low while the elements
+wind down. It costs one AND gate per output bit.
+
+Register file
+-------------
+
+``npa_txc_regs`` decodes one request per served AXI transaction from
+``npa_axil_slave`` and answers in the same cycle. Commands leave as registered
+pulses, so they act in h + 2. A commit or a swap waits in its pending flop and
+applies when the sequencer signals a boundary or when the block is idle. The
+descriptor check is formed from the next shadow value and registered, so the
+commit cycle sees only a reduction of registered flags.
+
+``npa_txc_regs_mem`` holds the three indirect ports. Each has an address register,
+a staging register for the memories without a write mask and a copy of the
+addressed row for reads. The copy is refreshed by a read issued in the cycle after
+each served access and after the block turns idle. The refresh returns at most two
+cycles later, and the read multiplexer bypasses the copy in the cycle the data
+returns, so a read served three cycles after the previous transaction already
+sees it. A sequence table refresh gives way to the sequencer's own read of the
+active table.
+
+The two sequence tables are ``npa_ram_1r1w`` wrappers of 2 ``NLAW`` entries of
+log2(``NLAW``) + 4 bits (2 x 512 x 12 bits at the default build). The sequencer
+reads the active table through its read port, and firmware writes the other one
+through the write port, so neither waits for the other.
 
 Unit tests and synthesis
 ------------------------
