@@ -177,7 +177,10 @@ sets the first period). A period of 0 stops it. A timer stopped by a period of 0
 first trigger in the first cycle in which a nonzero period is active. With
 ``CTRL.TRIG_EXT`` set, ``trig_i`` first high in cycle c (low in cycle c - 1) gives a
 trigger in cycle c + 3. ``trig_i`` high in the first cycle after reset counts as a
-rising edge in that cycle.
+rising edge in that cycle. ``CTRL.TRIG_EXT`` of the trigger's own cycle (c + 3 for
+``trig_i``) selects the source. The timer counts and reloads while the block is
+armed whatever ``CTRL.TRIG_EXT`` holds, and its triggers count only while it is
+selected.
 
 A trigger in cycle t, while the block is armed, has one of three outcomes:
 
@@ -381,7 +384,8 @@ STATUS fields read as follows.
   block is armed, and 0 from the cycle after that entry is fired or abandoned, and
   from x + 1 of a disarm or an abort.
 * HELD is 1 while a trigger is held.
-* COMMIT_PENDING and SWAP_PENDING are 1 from h + 2 of the request to c.
+* COMMIT_PENDING and SWAP_PENDING are 1 from h + 2 of the request through c, and
+  0 from c + 1.
 * PHASE is 1 (setup) from t + 1 to t + T_SETUP, 2 (wait) from t + T_SETUP + 1 to
   F - 1, 3 (play) from F to E - 1, and 0 otherwise.
 * POS is the sweep position of the entry fetched or ready. It advances by one,
@@ -473,9 +477,10 @@ BROADCAST set, the odd write writes the row into every element's memory at once,
 so a common waveform loads in ``WAVE_DEPTH`` / 2 writes. WORD advances by one after
 each access, modulo ``WAVE_DEPTH`` / 2.
 
-A ``WAVE_DATA`` access gets SLVERR and sets ERR.WAVE when the block is armed or busy.
-It gets SLVERR without ERR.WAVE when ELEMENT is ``NCH`` or more and BROADCAST is
-clear, and a read gets SLVERR when BROADCAST is set.
+A ``WAVE_DATA`` access gets SLVERR and sets ERR.WAVE when the block is armed or busy,
+whatever its ELEMENT, BROADCAST and ``wstrb``. On an idle block it gets SLVERR
+without ERR.WAVE when ELEMENT is ``NCH`` or more and BROADCAST is clear, and a read
+gets SLVERR when BROADCAST is set.
 
 Requests that meet
 ------------------
