@@ -107,6 +107,7 @@ module npa_txc_regs
   localparam int unsigned WordAw = AxiAw - 2;
   localparam int unsigned DescIdxW = $clog2(TxcMaxWave);
   localparam int unsigned WaveSelW = $clog2(NWAVE);
+  localparam logic [AxiAw-1:0] CounterBase = TxcRegCntShots;
 
   // READ-ONLY WORDS
   localparam logic [AxiDw-1:0] Param0 = {16'd0, 4'(DAC_W), 4'(CLK_PER_SAMPLE), 8'(NCH)};
@@ -208,7 +209,7 @@ module npa_txc_regs
   assign desc_index = word[DescIdxW-1:0];
   assign desc_in_range = 32'(desc_index) < NWAVE;
   assign desc_slot = desc_index[WaveSelW-1:0];
-  assign hit_counter = word_addr[AxiAw-1:5] == TxcRegCntShots[AxiAw-1:5];
+  assign hit_counter = word_addr[AxiAw-1:5] == CounterBase[AxiAw-1:5];
   assign counter_index = word[2:0];
   assign counter_in_range = 32'(counter_index) < Counters;
 

@@ -67,6 +67,13 @@ module npa_txc_regs_mem
   localparam int unsigned LawGroups = NCH / 4;
 
   // DECODE
+  localparam logic [AxiAw-1:0] AddrLawAddr = TxcRegLawAddr;
+  localparam logic [AxiAw-1:0] AddrLawData = TxcRegLawData;
+  localparam logic [AxiAw-1:0] AddrSeqAddr = TxcRegSeqAddr;
+  localparam logic [AxiAw-1:0] AddrSeqData = TxcRegSeqData;
+  localparam logic [AxiAw-1:0] AddrWaveAddr = TxcRegWaveAddr;
+  localparam logic [AxiAw-1:0] AddrWaveData = TxcRegWaveData;
+
   logic write_ok_strobe;
   logic sel_law_addr;
   logic sel_law_data;
@@ -75,12 +82,12 @@ module npa_txc_regs_mem
   logic sel_wave_addr;
   logic sel_wave_data;
 
-  assign sel_law_addr = req_word_i == TxcRegLawAddr[AxiAw-1:2];
-  assign sel_law_data = req_word_i == TxcRegLawData[AxiAw-1:2];
-  assign sel_seq_addr = req_word_i == TxcRegSeqAddr[AxiAw-1:2];
-  assign sel_seq_data = req_word_i == TxcRegSeqData[AxiAw-1:2];
-  assign sel_wave_addr = req_word_i == TxcRegWaveAddr[AxiAw-1:2];
-  assign sel_wave_data = req_word_i == TxcRegWaveData[AxiAw-1:2];
+  assign sel_law_addr = req_word_i == AddrLawAddr[AxiAw-1:2];
+  assign sel_law_data = req_word_i == AddrLawData[AxiAw-1:2];
+  assign sel_seq_addr = req_word_i == AddrSeqAddr[AxiAw-1:2];
+  assign sel_seq_data = req_word_i == AddrSeqData[AxiAw-1:2];
+  assign sel_wave_addr = req_word_i == AddrWaveAddr[AxiAw-1:2];
+  assign sel_wave_data = req_word_i == AddrWaveData[AxiAw-1:2];
   assign hit_o = sel_law_addr || sel_law_data || sel_seq_addr || sel_seq_data || sel_wave_addr ||
       sel_wave_data;
   assign write_ok_strobe = req_wstrb_i == '1;
