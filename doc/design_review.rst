@@ -380,3 +380,72 @@ a reset in mid-traffic, a commit that meets a trigger, a stall that starts or
 ends on a group boundary, NX < M(NCH - 1) + 1, NCH 24 and NCH 128, L equal to
 ASCAN_DEPTH, M = 4 at NCH 128, negative X_OFF and T0, and the Hilbert
 schedules at CPS 2 and 8. The register slave was not read in depth.
+
+Review of the coded transmit plan
+---------------------------------
+
+The coded transmit beamformer's plan was given, with the requirements and the
+beamformer's plan for its conventions, to one reviewer who had no part in it.
+The reviewer worked sweeps, Golay pairs and long delayed waveforms through it
+cycle by cycle and recomputed the budgets. The specification in
+``txc_interface.rst`` holds the fixes. Tests are the top-level tests of
+``dv/txc/tb``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - TX1
+     - high
+     - A continuous sweep of laws 5 and 9 in bank A, with bank B, new
+       descriptors, a swap and a commit requested in mid-sweep. While law 9
+       plays, the fetch has already loaded entry 0 from bank A with the old
+       descriptors, and the swap at the boundary comes too late, so the first
+       shot of the new sweep fires the old law. Right after an arm, a trigger
+       within ``NCH`` / 4 cycles finds a half-loaded law.
+     - The sweep boundary is the issue of the fetch of position 0, and a
+       pending swap and commit apply in that cycle, before the fetch. A fetch
+       that no shot hides leaves the next entry not ready, and a trigger then
+       is held and accepted in the cycle the entry is ready, at most T_FETCH
+       after the arm.
+     - t_txc_swap_mid, t_txc_trig_after_arm
+   * - TX2
+     - medium-high
+     - EN_LEAD of 64 with a zero-delay element: the enable would have to rise
+       before the fire and, with an external trigger, before the trigger.
+     - The lead is a pre-roll after the fire. Word n leaves in
+       F + T_TX + EN_LEAD + floor(D) + n, EN_LEAD is 0 to 63 and enters the
+       shot window and the shortest period, and the offset from ``trig_o`` to
+       every emission is given.
+     - t_txc_en_edges (EN_LEAD and EN_TAIL at 0 and 63, zero delay, external
+       trigger)
+   * - TX3
+     - medium-high
+     - Barker 13 with a full-scale first chip at D = 100.5. The cubic taps put
+       about -s[0] / 16 into word -1, which was never sent, while word L + 2
+       is always zero: about -41 dB of error on every element at a fractional
+       delay.
+     - Every element sends words -1 to L + 1.
+     - t_txc_phase15 (zero delay at phase 15/16, full-scale first sample),
+       t_txc_one_sample
+   * - TX4
+     - medium
+     - The 141-angle sector does not fit one sweep of 128 entries, and a
+       Golay pair per angle needs 282 laws, more than ``NLAW``.
+     - Two sequence tables of 2 ``NLAW`` entries with a double-buffered sweep
+       configuration (table, SEQ_LEN, banks A, B or both), writes only to what
+       the active configuration does not use, and a waveform select per entry
+       XORed into the waveform index, so a Golay pair is one law and two
+       entries.
+     - t_txc_throughput (282 entries over 141 laws in both banks at the
+       shortest shot period), t_txc_golay, t_txc_law_in_use
+
+The reviewer also worked through and found sound: the waveform and law memory
+sizes, the multiplier count, the fetch time, the stage fit of a sample times a
+folded coefficient-weight product, the fire-to-first-word pipeline within
+T_TX, and saturation at a weight of -1023 with full-scale samples.
