@@ -150,7 +150,10 @@ entry is consumed, so that it runs while the shot plays. An entry is consumed:
 The first fetch of a run is issued in cycle x of the arm, for position 0.
 
 The sweep ends in the cycle in which its last entry (position SEQ_LEN - 1) is
-consumed, and counts in ``CNT_SWEEPS`` and IRQ.SWEEP_END in that cycle.
+consumed, and counts in ``CNT_SWEEPS`` and IRQ.SWEEP_END in that cycle. A disarm or
+an abort acted on in the cycle in which an entry is consumed wins: no fetch is
+issued and the sweep does not end, so neither ``CNT_SWEEPS`` nor IRQ.SWEEP_END
+counts it.
 ``CTRL.CONTINUOUS`` is sampled in that cycle. With it clear, the block disarms in
 that cycle (ARMED reads 0 from the next) and the last shot plays to its end. With
 it set, the fetch of position 0 of the next sweep is issued in that same cycle.
@@ -257,8 +260,8 @@ state only. While it is idle, AWREADY and WREADY are high until their channel ha
 been taken, and ARREADY is high while neither AW nor W of a write has been taken.
 All three are low from the cycle in which a transaction is served until its B or R
 handshake. When the later handshake of a write and the AR handshake complete in
-the same cycle, the write is served first and the read in the cycle after the
-write's B handshake.
+the same cycle, the write is served first and the read two cycles after the
+write's B handshake (in h + 4 when BREADY is high in h + 2).
 
 Let h be the cycle in which the later of the AW and W handshakes completes. The
 write is served in cycle h + 1 and changes the register at the end of h + 1, so
@@ -491,8 +494,12 @@ Case                                            Outcome
 COMMIT or SWAP served in a boundary cycle b     pending from b + 1, applies at the next
 (h + 1 = b)                                     boundary or when the block is idle
 COMMIT or SWAP pending in a boundary cycle      applies in b, before the fetch of position 0
-ABORT acted on in the fire cycle F              the shot has fired and counts; words and
-                                                enables are zero from F + 1
+ABORT acted on in the fire cycle F              the shot has fired and counts in
+                                                ``CNT_SHOTS``; words and enables are zero
+                                                from F + 1; no fetch, no sweep end (no
+                                                ``CNT_SWEEPS``, no IRQ.SWEEP_END)
+DISARM acted on in the cycle an entry is        no fetch and no sweep end
+consumed
 trigger in the cycle E in which a shot ends     accepted when the next entry is ready,
                                                 otherwise held
 DISARM or ABORT and a trigger in cycle x        the trigger is ignored
