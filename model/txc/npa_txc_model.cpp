@@ -173,7 +173,7 @@ bool Model::descriptors_valid() const {
 }
 
 int64_t Model::shot_min_period(int extent, int en_lead, int en_tail) const {
-  return std::max<int64_t>(kSetup + kTx + en_lead + en_tail + extent + 4, kSetup + 1 + t_fetch_);
+  return std::max<int64_t>(kSetup + kTx + en_lead + en_tail + extent + 3, kSetup + 1 + t_fetch_);
 }
 
 // REGISTER PORT

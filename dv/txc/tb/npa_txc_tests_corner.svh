@@ -336,11 +336,17 @@ task t_txc_throughput();
   length = wave_depth >= 1024 ? 1024 : wave_depth / 2;
   max_delay = nlaw >= 256 ? 2048 : 256;
 
-  // Golay pair A and B, each of length samples, in the two halves of the memory
+  // Golay pair A and B in the two halves of the memory. Where one waveform
+  // fills the memory, both descriptors cover it, so the selects still pick
+  // two descriptors but the two waveforms are the same.
   for (int w = 0; w < 2; w++) begin
-    random_samples(length, full_scale() * 3 / 4, samples);
-    write_wave(-1, w * length / 4, samples);
-    set_desc(w, w * length / 4, length);
+    int row;
+    row = 2 * length <= wave_depth ? w * length / 4 : 0;
+    if (w == 0 || row != 0) begin
+      random_samples(length, full_scale() * 3 / 4, samples);
+      write_wave(-1, row, samples);
+    end
+    set_desc(w, row, length);
   end
   for (int w = 2; w < nwave; w++) set_desc(w, 0, length);
   for (int n = 0; n < laws; n++) begin
@@ -357,6 +363,7 @@ task t_txc_throughput();
   set_shot(1'b0, 0, 0, period);
   command(CmdCommit | CmdSwap);
   wr(RegCtrl, 0);
+  rd_expect(RegErr, 0);
   trig_log.delete();
   command(CmdArm);
   wait_idle(longint'(2 * laws + 2) * period + 10_000);

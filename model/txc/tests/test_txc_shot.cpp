@@ -201,7 +201,17 @@ void test_swap_at_boundary() {
 
 }  // namespace
 
+// P_min of the specification: W + 19 + EN_LEAD + EN_TAIL at the default build from W = 13
+void test_period() {
+  Bench bench{Config{}};
+  CHECK_EQ(bench.model.shot_min_period(100, 2, 3), 124);
+  CHECK_EQ(bench.model.shot_min_period(13, 0, 0), 32);
+  CHECK_EQ(bench.model.shot_min_period(0, 0, 0), 32);
+  CHECK_EQ(bench.model.shot_min_period(3072, 63, 63), 3217);
+}
+
 int main() {
+  test_period();
   test_single_shots();
   test_abort();
   test_watchdog();
