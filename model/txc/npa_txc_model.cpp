@@ -149,10 +149,14 @@ uint32_t Model::status() const {
   uint32_t value = 0;
   if (armed_) value |= kStatusArmed;
   if (busy()) value |= kStatusBusy;
-  if (next_ready_) value |= kStatusNextReady;
+  // A fetch that ends in this cycle shows its entry ready in it, and a request
+  // served in the previous cycle is pending in it.
+  const bool fetch_ends = fetch_active_ && fetch_valid_ && fetched_.allowed && armed_ &&
+                          cycle_ == fetch_issue_ + t_fetch_;
+  if (next_ready_ || fetch_ends) value |= kStatusNextReady;
   if (held_) value |= kStatusHeld;
-  if (commit_pending_) value |= kStatusCommitPending;
-  if (swap_pending_) value |= kStatusSwapPending;
+  if (commit_pending_ || (command_next_ & kCmdCommit)) value |= kStatusCommitPending;
+  if (swap_pending_ || (command_next_ & kCmdSwap)) value |= kStatusSwapPending;
   value |= static_cast<uint32_t>(phase()) << kStatusPhaseLsb;
   value |= static_cast<uint32_t>(position_) << kStatusPosLsb;
   return value;

@@ -182,6 +182,18 @@ int npa_txc_model_predict(void* m, int law, int select, int element, int n) {
   });
 }
 
+// Settings and times of the last accepted shot by name; -1 for an unknown name.
+long long npa_txc_model_shot_value(void* m, const char* name) {
+  const npa_txc::Shot& shot = model_of(m, "npa_txc_model_shot_value")->shot();
+  if (std::strcmp(name, "en_lead") == 0) return shot.en_lead;
+  if (std::strcmp(name, "en_tail") == 0) return shot.en_tail;
+  if (std::strcmp(name, "align") == 0) return shot.align ? 1 : 0;
+  if (std::strcmp(name, "extent") == 0) return shot.entry.max_extent;
+  if (std::strcmp(name, "select") == 0) return shot.entry.select;
+  if (std::strcmp(name, "law") == 0) return shot.entry.law;
+  return -1;
+}
+
 // Faults of the event sequence, printed once each; returns how many there are.
 int npa_txc_model_problems(void* m) {
   npa_txc::Model* model = model_of(m, "npa_txc_model_problems");

@@ -84,6 +84,10 @@ package npa_txc_model_dpi_pkg;
     input int element,
     input int n
   );
+  import "DPI-C" function longint npa_txc_model_shot_value(
+    input chandle m,
+    input string name
+  );
   import "DPI-C" function int npa_txc_model_problems(input chandle m);
 
 endpackage

@@ -69,6 +69,14 @@ package npa_txc_tb_env_pkg;
     int axi_delay_percent;  // chance of a wait cycle before each valid and ready
     int axi_skew;           // cycles from AWVALID to WVALID, negative for data first
 
+    // Cover points, counted from the model's view of each cycle
+    longint cover_count[string];
+    bit held_q;
+    longint overruns_q;
+    longint accepted_q;
+    longint sweeps_q;
+    int unsigned cmd_data;
+
     int errors;
     longint cycle_limit;
 
@@ -153,10 +161,51 @@ package npa_txc_tb_env_pkg;
       accepted_edges++;
 
       check_outputs();
-      if (cycle == cmd_served_at + 1) phase_at_action = npa_txc_model_phase(model);
+      if (cycle == cmd_served_at + 1) begin
+        phase_at_action = npa_txc_model_phase(model);
+        if ((cmd_data & CmdAbort) != 0) cover_hit($sformatf("abort_in_phase_%0d", phase_at_action));
+      end
       monitor_axi();
       if (vif.strobe === 1'b1) last_strobe_cycle = cycle;
       npa_txc_model_step(model, int'(vif.strobe === 1'b1), int'(vif.trig_in === 1'b1));
+      cover_cycle();
+    endfunction
+
+    function void cover_hit(string name);
+      if (cover_count.exists(name)) cover_count[name]++;
+      else cover_count[name] = 1;
+    endfunction
+
+    // Trigger outcomes, sweep ends and the settings of each fired shot
+    function void cover_cycle();
+      bit held;
+      longint value;
+      held = npa_txc_model_held(model) != 0;
+      if (held && !held_q) cover_hit("trigger_held");
+      held_q = held;
+      value = npa_txc_model_overruns(model);
+      if (value > overruns_q) cover_hit("trigger_overrun");
+      overruns_q = value;
+      value = npa_txc_model_accepted(model);
+      if (value > accepted_q) cover_hit("trigger_accepted");
+      accepted_q = value;
+      value = npa_txc_model_sweeps(model);
+      if (value > sweeps_q) cover_hit("sweep_end");
+      sweeps_q = value;
+      if (npa_txc_model_trig(model) != 0) begin
+        longint lead;
+        longint tail;
+        lead = npa_txc_model_shot_value(model, "en_lead");
+        tail = npa_txc_model_shot_value(model, "en_tail");
+        cover_hit(npa_txc_model_shot_value(model, "align") != 0 ? "fire_aligned" : "fire_unaligned");
+        if (lead == 0) cover_hit("en_lead_0");
+        if (lead == 63) cover_hit("en_lead_63");
+        if (tail == 0) cover_hit("en_tail_0");
+        if (tail == 63) cover_hit("en_tail_63");
+        if (npa_txc_model_shot_value(model, "select") % 2 == 1) cover_hit("select_odd");
+        if (npa_txc_model_shot_value(model, "law") >= nlaw / 2) cover_hit("law_bank_b");
+        else cover_hit("law_bank_a");
+      end
     endfunction
 
     // Every element's word and enable, trig_o and irq_o against the model
@@ -220,6 +269,7 @@ package npa_txc_tb_env_pkg;
         writes_checked++;
         if ((aw_addr & 'hFFC) == RegCmd) begin
           cmd_served_at = cycle;
+          cmd_data = w_data;
           cmd_served_model = npa_txc_model_cycle(model);
         end
       end
@@ -478,6 +528,7 @@ package npa_txc_tb_env_pkg;
     // RESET
     task assert_reset();
       @(negedge vif.clk);
+      cover_hit($sformatf("reset_in_phase_%0d", npa_txc_model_phase(model)));
       vif.rst_n = 1'b0;
       vif.awvalid = 1'b0;
       vif.wvalid = 1'b0;
@@ -541,6 +592,7 @@ package npa_txc_tb_env_pkg;
       $display("%s: %0d cycles checked, %0d nonzero words, %0d enables, %0d shots", test_name,
                checked_cycles, words_lit, enables_seen, trig_seen);
       $display("%s: %0d writes and %0d reads checked", test_name, writes_checked, reads_checked);
+      foreach (cover_count[name]) $display("cover %s %0d", name, cover_count[name]);
       if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
       else $display("FAIL %s seed %0d, %0d failures", test_name, seed, errors);
       npa_txc_model_free(model);

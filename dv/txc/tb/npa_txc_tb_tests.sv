@@ -193,6 +193,10 @@ package npa_txc_tb_tests_pkg;
       foreach (regs[n]) rd_check(regs[n]);
     endtask
 
+    task expect_cover(string name);
+      if (!cover_count.exists(name)) fail($sformatf("cover point %s not reached", name));
+    endtask
+
     task expect_bits(int unsigned addr, int unsigned mask, int unsigned value, string what);
       int unsigned data;
       rd(addr, data);

@@ -144,7 +144,8 @@ task t_txc_short_shot();
   command(CmdDisarm);
   wait_idle();
   check_registers();
-  if (npa_txc_model_overruns(model) == 0) fail("no overrun from a timer that triggers every cycle");
+  expect_cover("trigger_overrun");
+  expect_cover("trigger_held");
 endtask
 
 // A trigger in the cycle in which a shot ends, with the next entry ready (a long
@@ -317,6 +318,10 @@ task t_txc_en_edges();
     command(CmdCommit);
     fire_once();
   end
+  expect_cover("en_lead_0");
+  expect_cover("en_lead_63");
+  expect_cover("en_tail_0");
+  expect_cover("en_tail_63");
 endtask
 
 // THROUGHPUT

@@ -30,6 +30,13 @@ task disturb_registers();
   wr(RegSeqAddr, 1 << 16 | 9);
   wr(RegWaveAddr, 7);
   wr('h028, 1, RespSlverr);
+
+  // The sweep that the arm starts reads only what was written.
+  load_waveforms(16, full_scale() / 2, 0);
+  random_law(16 * 8);
+  write_law(nlaw / 2);
+  for (int n = 0; n < 7; n++) write_seq(1, n, nlaw / 2, n);
+  command(CmdCommit);
   command(CmdArm);
   command(CmdArm);
 endtask
@@ -192,6 +199,7 @@ task t_txc_stop_in(int phase, bit by_reset);
   if (phase == 2) wait_cycles(npa_txc_model_constant(model, "T_TX") + 8);
   if (by_reset) begin
     reset_block();
+    expect_cover($sformatf("reset_in_phase_%0d", phase + 1));
     check_reset_values();
   end else begin
     command(CmdAbort);

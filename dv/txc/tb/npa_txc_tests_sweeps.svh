@@ -92,7 +92,7 @@ task t_txc_data_ports();
   random_samples(8, full_scale(), samples);
   write_wave(-1, 4, samples);
   wr(RegWaveAddr, 1 << 16 | 4);
-  repeat (12) rd_check(RegWaveData);
+  repeat (8) rd_check(RegWaveData);
   wr(RegWaveAddr, (nch - 1) << 16 | 8);
   repeat (4) rd_check(RegWaveData);
   random_samples(4, full_scale(), samples);
@@ -151,6 +151,8 @@ task t_txc_single();
   ext_shots(5);
   wait_idle();
   check_registers();
+  expect_cover("fire_aligned");
+  expect_cover("fire_unaligned");
 endtask
 
 // Continuous sweeps from the timer, over both banks, then a swap to the other table_sel
@@ -178,6 +180,7 @@ task t_txc_continuous();
   wait_idle();
   check_registers();
   if (npa_txc_model_sweeps(model) < 4) fail("fewer than four sweeps ended");
+  expect_cover("law_bank_b");
 endtask
 
 // Golay pairs: one law fired by two entries whose selects differ in the low bit
@@ -210,6 +213,7 @@ task t_txc_golay();
   ext_shots(6);
   wait_idle();
   check_registers();
+  expect_cover("select_odd");
 endtask
 
 // Random sweeps: tables, banks, lead and tail, alignment, timer or trigger

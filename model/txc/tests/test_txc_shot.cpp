@@ -93,7 +93,13 @@ void test_single_shots() {
   bench.cycle();
   CHECK_EQ(bench.read(kRegStatus) & (kStatusArmed | kStatusBusy | kStatusNextReady), kStatusArmed | kStatusBusy);
   bench.trig_level = false;
-  while (bench.model.cycle() < x + fetch_cycles(small())) bench.cycle();
+  while (bench.model.cycle() < x + fetch_cycles(small()) - 1) bench.cycle();
+  uint32_t status = 0;
+  bench.model.axi_read(kRegStatus, &status);
+  CHECK_EQ(status & (kStatusBusy | kStatusNextReady | kStatusHeld), kStatusBusy | kStatusHeld);
+  bench.cycle();
+  bench.model.axi_read(kRegStatus, &status);
+  CHECK_EQ(status & (kStatusBusy | kStatusNextReady | kStatusHeld), kStatusNextReady | kStatusHeld);
   CHECK(bench.model.held());
   bench.cycle();
   CHECK_EQ(bench.model.last_accept(), x + fetch_cycles(small()));
