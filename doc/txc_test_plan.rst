@@ -69,9 +69,10 @@ interface, so the same sources run in the simulator and in Verilator.
   cycles either way, and with a chosen percentage delays each VALID and each
   READY by random cycles. The monitor serves each write to the model in the
   cycle after its later AW or W handshake and each read in the cycle after its
-  AR handshake (after the B handshake when they meet), checks that BVALID and
-  RVALID rise in the cycle after that, and compares every BRESP, RRESP and read
-  data with the model.
+  AR handshake, checks that BVALID and RVALID rise in the cycle after that, and
+  compares every BRESP, RRESP and read data with the model. A read whose AR
+  handshake meets the later handshake of a write is served after the write's B
+  handshake and at least three cycles after the write.
 - The strobe driver strobes every ``CLK_PER_SAMPLE`` cycles. It can stop, or
   insert one strobe a cycle after a regular one.
 - The external trigger is driven high for a few cycles, or placed so that its
@@ -175,8 +176,42 @@ t_txc_swap_mid        continuous sweeps at the shortest shot period; bank B
                       cycle and no trigger skipped
 t_txc_en_edges        EN_LEAD and EN_TAIL at 0 and 63 with a zero-delay element
                       and the external trigger
+t_txc_meet            requests placed in exact cycles: a CNT_SHOTS clear served
+                      in the fire cycle, a SWAP served in a boundary cycle (it
+                      misses it) and one a cycle earlier (it applies there),
+                      ABORT acted on in the fire cycle, a trigger in the cycle
+                      of a DISARM, an ERR clear in the cycle of an early strobe,
+                      and a write and a read whose handshakes meet
 t_txc_throughput      see below (Verilator only)
 ===================== ==============================================================
+
+Cover points
+------------
+
+The monitor counts cover points from the model's view of each cycle and each
+test prints them on its ``cover`` lines. A test named below fails when its own
+point is not reached.
+
+==================== ================================================ ====================
+Cover point          Reached when                                     Required by
+==================== ================================================ ====================
+trigger_accepted     a trigger is accepted                            (every sweep test)
+trigger_held         a trigger is held while the next entry is        t_txc_short_shot
+                     fetched
+trigger_overrun      a trigger comes while a shot is in progress      t_txc_short_shot
+sweep_end            a sweep ends
+fire_aligned         a shot fires on a strobe                         t_txc_single
+fire_unaligned       a shot fires with the alignment off              t_txc_single
+en_lead_0, _63       a shot fires with EN_LEAD 0 or 63                t_txc_en_edges
+en_tail_0, _63       a shot fires with EN_TAIL 0 or 63                t_txc_en_edges
+select_odd           a shot fires with an odd waveform select         t_txc_golay
+law_bank_a, _b       a shot fires a law of bank A or B                t_txc_continuous (B)
+abort_in_phase_N     CMD.ABORT acts in phase N (0 idle, 1 setup,      t_txc_abort_setup,
+                     2 wait, 3 play)                                  _wait, _play (phase
+                                                                      checked directly)
+reset_in_phase_N     the reset is asserted in phase N                 t_txc_reset_setup,
+                                                                      _wait, _play
+==================== ================================================ ====================
 
 Throughput
 ----------

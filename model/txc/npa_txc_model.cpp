@@ -188,6 +188,11 @@ int Model::axi_write(uint32_t addr, uint32_t data, uint32_t strb) {
   strb &= 0xF;
   int resp = kRespOkay;
   if (addr == kRegLawData || addr == kRegSeqData || addr == kRegWaveData) {
+    // A waveform access to an armed or busy block is flagged whatever its strobes.
+    if (addr == kRegWaveData && (armed_ || busy())) {
+      event_err_ |= kErrWave;
+      return kRespSlverr;
+    }
     if (strb != 0xF) return kRespSlverr;
     if (addr == kRegLawData) resp = law_access(false, 0, 0, nullptr);
     if (addr == kRegSeqData) resp = seq_access(false, 0, 0, nullptr);

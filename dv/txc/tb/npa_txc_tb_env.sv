@@ -42,6 +42,7 @@ package npa_txc_tb_env_pkg;
     longint cmd_served_at;      // last CMD write served
     longint cmd_served_model;   // the same, in model cycles
     longint trig_at_model;      // a trigger in exactly this model cycle
+    longint strobe_at_model[$]; // strobes in exactly these model cycles
     int trig_pulse_left;
     int phase_at_action;        // model phase in the cycle that CMD acted on
     int unsigned scratch;
@@ -317,11 +318,12 @@ package npa_txc_tb_env_pkg;
         end
         aw_done = 1'b0;
         w_done = 1'b0;
-        write_serve_at = -1;
+        // Served transactions are at least three cycles apart.
         if (read_after_write) begin
           read_after_write = 1'b0;
-          read_serve_at = cycle + 1;
+          read_serve_at = cycle + 1 > write_serve_at + 3 ? cycle + 1 : write_serve_at + 3;
         end
+        write_serve_at = -1;
       end
       bvalid_q = vif.bvalid === 1'b1;
 
@@ -368,6 +370,7 @@ package npa_txc_tb_env_pkg;
         strobe = 1'b1;
         early_strobe_at = -1;
       end
+      foreach (strobe_at_model[n]) if (strobe_at_model[n] == npa_txc_model_cycle(model)) strobe = 1'b1;
       vif.strobe = strobe;
 
       // At a falling edge the model already stands in the cycle being driven.

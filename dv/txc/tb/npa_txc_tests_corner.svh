@@ -382,3 +382,138 @@ task t_txc_throughput();
   if (gaps_wrong != 0) fail($sformatf("%0d shots late", gaps_wrong));
   if (npa_txc_model_overruns(model) != 0) fail("triggers skipped at the shortest period");
 endtask
+
+// REQUESTS THAT MEET
+// A write offered at the falling edge of model cycle target - 1, so that it is
+// served in target; the slave must be idle.
+task write_served_in(longint target, int unsigned addr, int unsigned data);
+  @(negedge vif.clk);
+  while (npa_txc_model_cycle(model) < target - 1) @(negedge vif.clk);
+  if (npa_txc_model_cycle(model) != target - 1) begin
+    fail($sformatf("write to %h planned for model cycle %0d, too late", addr, target));
+  end
+  vif.awaddr = 12'(addr);
+  vif.wdata = data;
+  vif.wstrb = 4'hF;
+  vif.awvalid = 1'b1;
+  vif.wvalid = 1'b1;
+  vif.bready = 1'b1;
+  @(negedge vif.clk);
+  vif.awvalid = 1'b0;
+  vif.wvalid = 1'b0;
+  while (vif.bvalid !== 1'b1) @(posedge vif.clk);
+  @(negedge vif.clk);
+  vif.bready = 1'b0;
+  if (cmd_served_model != target && (addr & 'hFFC) == RegCmd) begin
+    fail($sformatf("CMD served in model cycle %0d, planned %0d", cmd_served_model, target));
+  end
+endtask
+
+task wait_model_cycle(longint target);
+  while (npa_txc_model_cycle(model) < target) @(posedge vif.clk);
+endtask
+
+task t_txc_meet();
+  longint shots;
+  longint fire;
+  longint target;
+  int unsigned data;
+  bring_up();
+  load_waveforms(32, full_scale() / 2);
+  random_law(16 * 20);
+  write_law(0);
+  write_seq(0, 0, 0, 0);
+  set_sweep(0, BankA, 1);
+  set_shot(1'b0, 0, 0);
+  command(CmdCommit | CmdSwap);
+  wr(RegCtrl, CtrlTrigExt | CtrlContinuous);
+  command(CmdArm);
+
+  // A clear of CNT_SHOTS served in the fire cycle: the count restarts at 1.
+  wait_cycles(t_fetch() + 2);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  write_served_in(fire, RegCntShots, 0);
+  rd_expect(RegCntShots, 1);
+  wait_idle_shot();
+
+  // A SWAP served in the boundary cycle misses it; one served a cycle earlier applies there.
+  set_sweep(0, BankA | BankB, 1);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  write_served_in(fire, RegCmd, CmdSwap);
+  expect_bits(RegStatus, 'h20, 'h20, "swap pending after a request in the boundary cycle");
+  expect_bits(RegSweepActive, 'h6, 'h2, "the configuration before the missed boundary");
+  wait_idle_shot();
+  wait_cycles(4);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  wait_model_cycle(fire + 1);
+  expect_bits(RegSweepActive, 'h6, 'h6, "the configuration after the next boundary");
+  wait_idle_shot();
+  wait_cycles(4);
+  set_sweep(0, BankA, 1);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  write_served_in(fire - 1, RegCmd, CmdSwap);
+  expect_bits(RegSweepActive, 'h6, 'h2, "a swap pending at the boundary applies there");
+  wait_idle_shot();
+
+  // ABORT acted on in the fire cycle: the shot fires and counts, the outputs stay zero.
+  wait_cycles(4);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  write_served_in(fire - 1, RegCmd, CmdAbort);
+  if (npa_txc_model_last_fire(model) != fire) fail("the shot aborted in its fire cycle did not fire");
+  wait_cycles(40);
+  if (last_active_cycle >= cycle - 40) fail("outputs after an abort in the fire cycle");
+  check_registers();
+
+  // A trigger in the cycle in which DISARM acts is ignored.
+  command(CmdArm);
+  wait_cycles(t_fetch() + 2);
+  target = npa_txc_model_cycle(model) + 8;
+  trig_at_model = target;
+  shots = trig_seen;
+  write_served_in(target - 1, RegCmd, CmdDisarm);
+  wait_cycles(40);
+  if (trig_seen != shots) fail("a trigger in the cycle of a disarm fired a shot");
+  check_registers();
+
+  // A clear of ERR served in the cycle of an early strobe: the bit stays set.
+  strobe_run = 1'b0;
+  wait_cycles(10);
+  target = npa_txc_model_cycle(model) + 6;
+  strobe_at_model = '{target - 1, target};
+  write_served_in(target, RegErr, ErrStrobe);
+  rd_expect(RegErr, ErrStrobe, ErrStrobe);
+  strobe_at_model.delete();
+  strobe_run = 1'b1;
+
+  // A write and a read whose handshakes meet: the write is served first.
+  @(negedge vif.clk);
+  vif.awaddr = 12'(RegEnTail);
+  vif.wdata = 7;
+  vif.wstrb = 4'hF;
+  vif.araddr = 12'(RegEnTail);
+  vif.awvalid = 1'b1;
+  vif.wvalid = 1'b1;
+  vif.arvalid = 1'b1;
+  vif.bready = 1'b1;
+  vif.rready = 1'b1;
+  @(posedge vif.clk);
+  if (!(vif.awready === 1'b1 && vif.wready === 1'b1 && vif.arready === 1'b1)) begin
+    fail("AW, W and AR were not all taken in one cycle by an idle slave");
+  end
+  @(negedge vif.clk);
+  vif.awvalid = 1'b0;
+  vif.wvalid = 1'b0;
+  vif.arvalid = 1'b0;
+  while (vif.rvalid !== 1'b1) @(posedge vif.clk);
+  data = vif.rdata;
+  @(negedge vif.clk);
+  vif.bready = 1'b0;
+  vif.rready = 1'b0;
+  if (data != 7) fail($sformatf("the read that met a write returned %0d, expected the written 7", data));
+  check_registers();
+endtask

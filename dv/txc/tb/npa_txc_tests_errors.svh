@@ -195,6 +195,13 @@ task t_txc_wave_armed();
   rd_check(RegWaveAddr);
   check_registers();
   wr(RegErr, ErrWave);
+
+  // Flagged whatever the element and the strobes
+  wr(RegWaveAddr, 127 << 16);
+  wr(RegWaveData, 32'h0100_0100, RespSlverr, 4'h3);
+  expect_bits(RegErr, ErrWave, ErrWave, "a partial waveform write while armed");
+  wr(RegErr, ErrWave);
+  wr(RegWaveAddr, 0);
   ext_shots(1);
   wait_cycles(8);
   wr(RegWaveAddr, WaveBroadcast);

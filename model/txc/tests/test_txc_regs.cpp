@@ -130,6 +130,12 @@ void test_data_ports() {
   bench.write(kRegWaveAddr, 16u << 16);
   CHECK_EQ(bench.write(kRegWaveData, 5), kRespSlverr);
   CHECK_EQ(bench.read(kRegErr), 0u);
+
+  // Armed, a waveform access is flagged whatever its element and strobes.
+  bench.write(kRegCmd, kCmdArm);
+  bench.write(kRegWaveAddr, 100u << 16);
+  CHECK_EQ(bench.write(kRegWaveData, 5, 0x3), kRespSlverr);
+  CHECK_EQ(bench.read(kRegErr), kErrWave);
 }
 
 // Counters and W1C bits: the event wins over a clear in the same cycle.
