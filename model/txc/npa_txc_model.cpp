@@ -149,10 +149,14 @@ uint32_t Model::status() const {
   uint32_t value = 0;
   if (armed_) value |= kStatusArmed;
   if (busy()) value |= kStatusBusy;
-  if (next_ready_) value |= kStatusNextReady;
+  // A fetch that ends in this cycle shows its entry ready in it, and a request
+  // served in the previous cycle is pending in it.
+  const bool fetch_ends = fetch_active_ && fetch_valid_ && fetched_.allowed && armed_ &&
+                          cycle_ == fetch_issue_ + t_fetch_;
+  if (next_ready_ || fetch_ends) value |= kStatusNextReady;
   if (held_) value |= kStatusHeld;
-  if (commit_pending_) value |= kStatusCommitPending;
-  if (swap_pending_) value |= kStatusSwapPending;
+  if (commit_pending_ || (command_next_ & kCmdCommit)) value |= kStatusCommitPending;
+  if (swap_pending_ || (command_next_ & kCmdSwap)) value |= kStatusSwapPending;
   value |= static_cast<uint32_t>(phase()) << kStatusPhaseLsb;
   value |= static_cast<uint32_t>(position_) << kStatusPosLsb;
   return value;
@@ -173,7 +177,7 @@ bool Model::descriptors_valid() const {
 }
 
 int64_t Model::shot_min_period(int extent, int en_lead, int en_tail) const {
-  return std::max<int64_t>(kSetup + kTx + en_lead + en_tail + extent + 4, kSetup + 1 + t_fetch_);
+  return std::max<int64_t>(kSetup + kTx + en_lead + en_tail + extent + 3, kSetup + 1 + t_fetch_);
 }
 
 // REGISTER PORT
@@ -184,6 +188,11 @@ int Model::axi_write(uint32_t addr, uint32_t data, uint32_t strb) {
   strb &= 0xF;
   int resp = kRespOkay;
   if (addr == kRegLawData || addr == kRegSeqData || addr == kRegWaveData) {
+    // A waveform access to an armed or busy block is flagged whatever its strobes.
+    if (addr == kRegWaveData && (armed_ || busy())) {
+      event_err_ |= kErrWave;
+      return kRespSlverr;
+    }
     if (strb != 0xF) return kRespSlverr;
     if (addr == kRegLawData) resp = law_access(false, 0, 0, nullptr);
     if (addr == kRegSeqData) resp = seq_access(false, 0, 0, nullptr);

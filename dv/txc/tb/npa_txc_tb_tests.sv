@@ -65,6 +65,7 @@ package npa_txc_tb_tests_pkg;
         "t_txc_trig_after_arm": t_txc_trig_after_arm();
         "t_txc_swap_mid": t_txc_swap_mid();
         "t_txc_en_edges": t_txc_en_edges();
+        "t_txc_meet": t_txc_meet();
         "t_txc_throughput": t_txc_throughput();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
@@ -191,6 +192,10 @@ package npa_txc_tb_tests_pkg;
       regs = '{RegStatus, RegErr, RegIrqStatus, RegCntShots, RegCntOverrun, RegCntSweeps,
                RegCntSkipped, RegCntClipped, RegSweepActive};
       foreach (regs[n]) rd_check(regs[n]);
+    endtask
+
+    task expect_cover(string name);
+      if (!cover_count.exists(name)) fail($sformatf("cover point %s not reached", name));
     endtask
 
     task expect_bits(int unsigned addr, int unsigned mask, int unsigned value, string what);

@@ -144,7 +144,8 @@ task t_txc_short_shot();
   command(CmdDisarm);
   wait_idle();
   check_registers();
-  if (npa_txc_model_overruns(model) == 0) fail("no overrun from a timer that triggers every cycle");
+  expect_cover("trigger_overrun");
+  expect_cover("trigger_held");
 endtask
 
 // A trigger in the cycle in which a shot ends, with the next entry ready (a long
@@ -317,6 +318,10 @@ task t_txc_en_edges();
     command(CmdCommit);
     fire_once();
   end
+  expect_cover("en_lead_0");
+  expect_cover("en_lead_63");
+  expect_cover("en_tail_0");
+  expect_cover("en_tail_63");
 endtask
 
 // THROUGHPUT
@@ -336,11 +341,17 @@ task t_txc_throughput();
   length = wave_depth >= 1024 ? 1024 : wave_depth / 2;
   max_delay = nlaw >= 256 ? 2048 : 256;
 
-  // Golay pair A and B, each of length samples, in the two halves of the memory
+  // Golay pair A and B in the two halves of the memory. Where one waveform
+  // fills the memory, both descriptors cover it, so the selects still pick
+  // two descriptors but the two waveforms are the same.
   for (int w = 0; w < 2; w++) begin
-    random_samples(length, full_scale() * 3 / 4, samples);
-    write_wave(-1, w * length / 4, samples);
-    set_desc(w, w * length / 4, length);
+    int row;
+    row = 2 * length <= wave_depth ? w * length / 4 : 0;
+    if (w == 0 || row != 0) begin
+      random_samples(length, full_scale() * 3 / 4, samples);
+      write_wave(-1, row, samples);
+    end
+    set_desc(w, row, length);
   end
   for (int w = 2; w < nwave; w++) set_desc(w, 0, length);
   for (int n = 0; n < laws; n++) begin
@@ -357,6 +368,7 @@ task t_txc_throughput();
   set_shot(1'b0, 0, 0, period);
   command(CmdCommit | CmdSwap);
   wr(RegCtrl, 0);
+  rd_expect(RegErr, 0);
   trig_log.delete();
   command(CmdArm);
   wait_idle(longint'(2 * laws + 2) * period + 10_000);
@@ -369,4 +381,139 @@ task t_txc_throughput();
   if (trig_log.size() != 2 * laws) fail($sformatf("%0d shots fired, expected %0d", trig_log.size(), 2 * laws));
   if (gaps_wrong != 0) fail($sformatf("%0d shots late", gaps_wrong));
   if (npa_txc_model_overruns(model) != 0) fail("triggers skipped at the shortest period");
+endtask
+
+// REQUESTS THAT MEET
+// A write offered at the falling edge of model cycle target - 1, so that it is
+// served in target; the slave must be idle.
+task write_served_in(longint target, int unsigned addr, int unsigned data);
+  @(negedge vif.clk);
+  while (npa_txc_model_cycle(model) < target - 1) @(negedge vif.clk);
+  if (npa_txc_model_cycle(model) != target - 1) begin
+    fail($sformatf("write to %h planned for model cycle %0d, too late", addr, target));
+  end
+  vif.awaddr = 12'(addr);
+  vif.wdata = data;
+  vif.wstrb = 4'hF;
+  vif.awvalid = 1'b1;
+  vif.wvalid = 1'b1;
+  vif.bready = 1'b1;
+  @(negedge vif.clk);
+  vif.awvalid = 1'b0;
+  vif.wvalid = 1'b0;
+  while (vif.bvalid !== 1'b1) @(posedge vif.clk);
+  @(negedge vif.clk);
+  vif.bready = 1'b0;
+  if (cmd_served_model != target && (addr & 'hFFC) == RegCmd) begin
+    fail($sformatf("CMD served in model cycle %0d, planned %0d", cmd_served_model, target));
+  end
+endtask
+
+task wait_model_cycle(longint target);
+  while (npa_txc_model_cycle(model) < target) @(posedge vif.clk);
+endtask
+
+task t_txc_meet();
+  longint shots;
+  longint fire;
+  longint target;
+  int unsigned data;
+  bring_up();
+  load_waveforms(32, full_scale() / 2);
+  random_law(16 * 20);
+  write_law(0);
+  write_seq(0, 0, 0, 0);
+  set_sweep(0, BankA, 1);
+  set_shot(1'b0, 0, 0);
+  command(CmdCommit | CmdSwap);
+  wr(RegCtrl, CtrlTrigExt | CtrlContinuous);
+  command(CmdArm);
+
+  // A clear of CNT_SHOTS served in the fire cycle: the count restarts at 1.
+  wait_cycles(t_fetch() + 2);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  write_served_in(fire, RegCntShots, 0);
+  rd_expect(RegCntShots, 1);
+  wait_idle_shot();
+
+  // A SWAP served in the boundary cycle misses it; one served a cycle earlier applies there.
+  set_sweep(0, BankA | BankB, 1);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  write_served_in(fire, RegCmd, CmdSwap);
+  expect_bits(RegStatus, 'h20, 'h20, "swap pending after a request in the boundary cycle");
+  expect_bits(RegSweepActive, 'h6, 'h2, "the configuration before the missed boundary");
+  wait_idle_shot();
+  wait_cycles(4);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  wait_model_cycle(fire + 1);
+  expect_bits(RegSweepActive, 'h6, 'h6, "the configuration after the next boundary");
+  wait_idle_shot();
+  wait_cycles(4);
+  set_sweep(0, BankA, 1);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  write_served_in(fire - 1, RegCmd, CmdSwap);
+  expect_bits(RegSweepActive, 'h6, 'h2, "a swap pending at the boundary applies there");
+  wait_idle_shot();
+
+  // ABORT acted on in the fire cycle: the shot fires and counts, the outputs stay zero.
+  wait_cycles(4);
+  trig_at_model = npa_txc_model_cycle(model) + 6;
+  fire = trig_at_model + npa_txc_model_constant(model, "T_SETUP") + 1;
+  write_served_in(fire - 1, RegCmd, CmdAbort);
+  if (npa_txc_model_last_fire(model) != fire) fail("the shot aborted in its fire cycle did not fire");
+  wait_cycles(40);
+  if (last_active_cycle >= cycle - 40) fail("outputs after an abort in the fire cycle");
+  check_registers();
+
+  // A trigger in the cycle in which DISARM acts is ignored.
+  command(CmdArm);
+  wait_cycles(t_fetch() + 2);
+  target = npa_txc_model_cycle(model) + 8;
+  trig_at_model = target;
+  shots = trig_seen;
+  write_served_in(target - 1, RegCmd, CmdDisarm);
+  wait_cycles(40);
+  if (trig_seen != shots) fail("a trigger in the cycle of a disarm fired a shot");
+  check_registers();
+
+  // A clear of ERR served in the cycle of an early strobe: the bit stays set.
+  strobe_run = 1'b0;
+  wait_cycles(10);
+  target = npa_txc_model_cycle(model) + 6;
+  strobe_at_model = '{target - 1, target};
+  write_served_in(target, RegErr, ErrStrobe);
+  rd_expect(RegErr, ErrStrobe, ErrStrobe);
+  strobe_at_model.delete();
+  strobe_run = 1'b1;
+
+  // A write and a read whose handshakes meet: the write is served first.
+  @(negedge vif.clk);
+  vif.awaddr = 12'(RegEnTail);
+  vif.wdata = 7;
+  vif.wstrb = 4'hF;
+  vif.araddr = 12'(RegEnTail);
+  vif.awvalid = 1'b1;
+  vif.wvalid = 1'b1;
+  vif.arvalid = 1'b1;
+  vif.bready = 1'b1;
+  vif.rready = 1'b1;
+  @(posedge vif.clk);
+  if (!(vif.awready === 1'b1 && vif.wready === 1'b1 && vif.arready === 1'b1)) begin
+    fail("AW, W and AR were not all taken in one cycle by an idle slave");
+  end
+  @(negedge vif.clk);
+  vif.awvalid = 1'b0;
+  vif.wvalid = 1'b0;
+  vif.arvalid = 1'b0;
+  while (vif.rvalid !== 1'b1) @(posedge vif.clk);
+  data = vif.rdata;
+  @(negedge vif.clk);
+  vif.bready = 1'b0;
+  vif.rready = 1'b0;
+  if (data != 7) fail($sformatf("the read that met a write returned %0d, expected the written 7", data));
+  check_registers();
 endtask

@@ -93,7 +93,13 @@ void test_single_shots() {
   bench.cycle();
   CHECK_EQ(bench.read(kRegStatus) & (kStatusArmed | kStatusBusy | kStatusNextReady), kStatusArmed | kStatusBusy);
   bench.trig_level = false;
-  while (bench.model.cycle() < x + fetch_cycles(small())) bench.cycle();
+  while (bench.model.cycle() < x + fetch_cycles(small()) - 1) bench.cycle();
+  uint32_t status = 0;
+  bench.model.axi_read(kRegStatus, &status);
+  CHECK_EQ(status & (kStatusBusy | kStatusNextReady | kStatusHeld), kStatusBusy | kStatusHeld);
+  bench.cycle();
+  bench.model.axi_read(kRegStatus, &status);
+  CHECK_EQ(status & (kStatusBusy | kStatusNextReady | kStatusHeld), kStatusNextReady | kStatusHeld);
   CHECK(bench.model.held());
   bench.cycle();
   CHECK_EQ(bench.model.last_accept(), x + fetch_cycles(small()));
@@ -201,7 +207,17 @@ void test_swap_at_boundary() {
 
 }  // namespace
 
+// P_min of the specification: W + 19 + EN_LEAD + EN_TAIL at the default build from W = 13
+void test_period() {
+  Bench bench{Config{}};
+  CHECK_EQ(bench.model.shot_min_period(100, 2, 3), 124);
+  CHECK_EQ(bench.model.shot_min_period(13, 0, 0), 32);
+  CHECK_EQ(bench.model.shot_min_period(0, 0, 0), 32);
+  CHECK_EQ(bench.model.shot_min_period(3072, 63, 63), 3217);
+}
+
 int main() {
+  test_period();
   test_single_shots();
   test_abort();
   test_watchdog();
