@@ -255,3 +255,34 @@ Worst setup slack, unbuffered (ps)    -341.0
 
 The engine has not been placed and routed. ``make pnr`` lays out only the
 beamformer.
+
+Coded transmit beamformer
+-------------------------
+
+``make synth BLOCK=txc`` synthesizes ``npa_txc_top`` the same way, flat at full
+size with the same constraints file and the same aim of 97% of the period. The
+figures below are the default build (NCH 64, DAC_W 12, WAVE_DEPTH 1024, NWAVE 8,
+NLAW 256, CLK_PER_SAMPLE 4).
+
+====================================  ==================================
+Figure                                Default build
+====================================  ==================================
+Cells                                 281,240
+Flops                                 42,450
+Cell area (um2)                       110,808
+fakeram_256x64 (waveform memories)    64
+fakeram_256x128 (law memory banks)    16
+fakeregfile_64x64 (sequence tables)   16
+Macros in all                         96
+Worst setup slack, estimate (ps)      +84.8
+Worst setup slack, unbuffered (ps)    -227.7
+====================================  ==================================
+
+- The latest paths by the layout estimate and before buffering are all in the
+  element interpolators, from the sample window into the products of a sample
+  and a folded coefficient (+84.8 ps by the estimate, -227.7 ps unbuffered).
+- The read of a waveform row through the element multiplexer of the register
+  file is the latest control path, at +111.8 ps by the estimate.
+- The whole-netlist estimate meets the clock with 88 ps to spare.
+
+The block has not been placed and routed.
