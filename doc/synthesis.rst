@@ -281,8 +281,9 @@ Worst setup slack, unbuffered (ps)    -227.7
 - The latest paths by the layout estimate and before buffering are all in the
   element interpolators, from the sample window into the products of a sample
   and a folded coefficient (+84.8 ps by the estimate, -227.7 ps unbuffered).
-- The read of a waveform row through the element multiplexer of the register
-  file is the latest control path, at +111.8 ps by the estimate.
+- The row register of an element's waveform read port, into the element
+  multiplexer of the register file, follows at +111.8 ps by the estimate. No
+  path of the register file or the sequencer is among the latest.
 - The whole-netlist estimate meets the clock with 88 ps to spare.
 
 The block has not been placed and routed.
