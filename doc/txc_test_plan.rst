@@ -71,8 +71,8 @@ interface, so the same sources run in the simulator and in Verilator.
   cycle after its later AW or W handshake and each read in the cycle after its
   AR handshake, checks that BVALID and RVALID rise in the cycle after that, and
   compares every BRESP, RRESP and read data with the model. A read whose AR
-  handshake meets the later handshake of a write is served after the write's B
-  handshake and at least three cycles after the write.
+  handshake meets the later handshake of a write is served two cycles after the
+  write's B handshake.
 - The strobe driver strobes every ``CLK_PER_SAMPLE`` cycles. It can stop, or
   insert one strobe a cycle after a regular one.
 - The external trigger is driven high for a few cycles, or placed so that its

@@ -587,7 +587,7 @@ void Model::finish_fetch() {
 // An entry is fired, abandoned or skipped in this cycle.
 void Model::consume(int position) {
   next_ready_ = false;
-  if (!armed_) return;
+  if (!armed_ || stopping_) return;
   if (position + 1 >= sweep_active_.seq_len) {
     sweeps_done_++;
     event_count_[kSweeps]++;
@@ -706,6 +706,7 @@ void Model::step(bool strobe, bool trig_in) {
   const uint32_t command = command_next_;
   command_next_ = 0;
   const bool action_cycle = (command & (kCmdArm | kCmdDisarm | kCmdAbort)) != 0;
+  stopping_ = (command & (kCmdDisarm | kCmdAbort)) != 0;
   const bool was_armed = armed_;
   const bool was_busy = busy();
   const uint32_t err_before = err_;

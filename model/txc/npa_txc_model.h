@@ -251,6 +251,7 @@ class Model {
   Entry next_;
   bool held_ = false;
   bool sweep_over_ = false;    // a single sweep ended in this cycle
+  bool stopping_ = false;      // a disarm or abort acts in this cycle and wins over a consumption
   bool latch_pending_ = false; // a shot accepted in this cycle latches its settings
   Shot shot_;
   uint32_t timer_ = 0;

@@ -259,8 +259,8 @@ package npa_txc_tb_env_pkg;
     endfunction
 
     // A write is served in the cycle after its later AW or W handshake and a
-    // read in the cycle after its AR handshake, or after the B handshake of a
-    // write whose later handshake met it. The model takes each access in the
+    // read in the cycle after its AR handshake, or two cycles after the B
+    // handshake of a write whose later handshake met it. The model takes each access in the
     // cycle in which it is served; its response and read data are compared at
     // the B and R handshakes, and BVALID and RVALID must rise in the next cycle.
     function void monitor_axi();
@@ -318,10 +318,9 @@ package npa_txc_tb_env_pkg;
         end
         aw_done = 1'b0;
         w_done = 1'b0;
-        // Served transactions are at least three cycles apart.
         if (read_after_write) begin
           read_after_write = 1'b0;
-          read_serve_at = cycle + 1 > write_serve_at + 3 ? cycle + 1 : write_serve_at + 3;
+          read_serve_at = cycle + 2;
         end
         write_serve_at = -1;
       end
