@@ -33,6 +33,7 @@ include tools/flow.mk
 include $(sort $(wildcard model/txc/*.mk))
 include $(sort $(wildcard dv/txc/unit/*/*.mk))
 include $(wildcard dv/txc/tb/tb.mk)
+include dv/txc/harness/harness.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 
