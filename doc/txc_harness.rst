@@ -121,7 +121,8 @@ narrower builds print their figure without one.
 The default build runs the ten full runs, and every other build the ten corner
 runs ``txc_corner_*``, which fit 16 elements, 256-sample waveforms, two
 descriptors and 32 laws. Each code is run at 5,900 m/s and at 3,240 m/s with
-steering angles of -20, 0 and 20 degrees, every law focused.
+steering angles of -20, 0 and 20 degrees, every law focused. The chirp runs at
+3,240 m/s set EN_LEAD to 5 and EN_TAIL to 3, and the others leave both at 0.
 
 ============= ====================================== ====================================
 Code          Default build (64 elements, 0.6 mm)    Corner runs (16 elements, 0.3 mm)
