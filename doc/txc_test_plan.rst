@@ -235,6 +235,7 @@ Limits
 - The model resolves a fetch's words at its issue, from the waveform memory of
   that cycle. The specification forbids waveform writes while the block is
   armed or busy, so the result is the same.
-- Where the specification is silent (a disarm while a shot waits for its fire,
-  the cycle of CTRL.TRIG_EXT that gates a trigger, the timer while TRIG_EXT is
-  set), the tests stay away from the case.
+- No test places a disarm while a shot waits for its fire, a trigger in the
+  cycle in which a single sweep ends by a skipped entry, or an abort in the cycle
+  of the fire strobe. The model follows the specification in these cases, but
+  they are not exercised.
