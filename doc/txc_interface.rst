@@ -138,8 +138,9 @@ the top bit of a law index is its bank (0 bank A, 1 bank B).
 Each entry is fetched before its shot. A fetch is issued in cycle b, reads the
 sequence entry and the law, and resolves every element's delay, weight and
 descriptor, with the table, banks and descriptors active in cycle b + 1. From
-cycle b + T_FETCH the entry is ready, and the next accepted trigger fires it. The fetch of the next entry is issued in the cycle in which an
-entry is consumed, so that it runs while the shot plays. An entry is consumed:
+cycle b + T_FETCH the entry is ready, and the next accepted trigger fires it.
+The fetch of the next entry is issued in the cycle in which an entry is
+consumed, so that it runs while the shot plays. An entry is consumed:
 
 * in its fire cycle F, when it is fired;
 * in cycle a of a watchdog, when its shot is abandoned;
@@ -153,8 +154,7 @@ The sweep ends in the cycle in which its last entry (position SEQ_LEN - 1) is
 consumed, and counts in ``CNT_SWEEPS`` and IRQ.SWEEP_END in that cycle. A disarm or
 an abort acted on in the cycle in which an entry is consumed wins: no fetch is
 issued and the sweep does not end, so neither ``CNT_SWEEPS`` nor IRQ.SWEEP_END
-counts it.
-``CTRL.CONTINUOUS`` is sampled in that cycle. With it clear, the block disarms in
+counts it. ``CTRL.CONTINUOUS`` is sampled in the cycle in which the sweep ends. With it clear, the block disarms in
 that cycle (ARMED reads 0 from the next) and the last shot plays to its end. With
 it set, the fetch of position 0 of the next sweep is issued in that same cycle.
 
@@ -165,8 +165,8 @@ A sweep boundary is a cycle in which the fetch of position 0 is issued: the cycl
 x of an arm, and the end of a continuous sweep. A pending swap and a pending
 commit apply in the boundary cycle b itself, so the fetch of position 0 already
 reads the new table and bank and resolves the new descriptors. The shot that is
-playing in cycle b keeps its loaded entry and the EN_LEAD, EN_TAIL and ALIGN that
-it latched in setup.
+playing in cycle b keeps its loaded entry and the EN_LEAD, EN_TAIL, ALIGN and
+``WDOG`` that it latched in setup.
 
 Triggers
 --------
@@ -176,8 +176,8 @@ Shots come from the internal PRF timer, with ``CTRL.TRIG_EXT`` clear, or from
 is the cycle in which the arm is acted on. It counts only while the block is
 armed, and at the arm and at each of its own triggers it reloads the
 ``PRF_PERIOD`` that is active in the next cycle (so a commit applied at the arm
-sets the first period). A period of 0 stops it. A timer stopped by a period of 0 gives its
-first trigger in the first cycle in which a nonzero period is active. With
+sets the first period). A period of 0 stops it. A timer stopped by a period of 0
+gives its first trigger in the first cycle in which a nonzero period is active. With
 ``CTRL.TRIG_EXT`` set, ``trig_i`` first high in cycle c (low in cycle c - 1) gives a
 trigger in cycle c + 3. ``trig_i`` high in the first cycle after reset counts as a
 rising edge in that cycle. ``CTRL.TRIG_EXT`` of the trigger's own cycle (c + 3 for
@@ -272,8 +272,8 @@ Two served transactions are always at least three cycles apart. Address bits 1:0
 are ignored. Partial ``wstrb`` is allowed on registers (bytes not enabled keep
 their value) and refused on the data ports ``LAW_DATA``, ``SEQ_DATA`` and
 ``WAVE_DATA``. A write to a read-only register has no effect and gets OKAY. A CMD
-write acts only when ``wstrb[0]`` is set. SLVERR has no side effect, and a read
-that gets SLVERR returns 0.
+write acts only when ``wstrb[0]`` is set. SLVERR has no side effect but ERR.WAVE
+where that is stated, and a read that gets SLVERR returns 0.
 
 ================================ ==================================================
 Write                            Takes effect
