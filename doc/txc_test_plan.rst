@@ -71,8 +71,8 @@ interface, so the same sources run in the simulator and in Verilator.
   cycle after its later AW or W handshake and each read in the cycle after its
   AR handshake, checks that BVALID and RVALID rise in the cycle after that, and
   compares every BRESP, RRESP and read data with the model. A read whose AR
-  handshake meets the later handshake of a write is served after the write's B
-  handshake and at least three cycles after the write.
+  handshake meets the later handshake of a write is served two cycles after the
+  write's B handshake.
 - The strobe driver strobes every ``CLK_PER_SAMPLE`` cycles. It can stop, or
   insert one strobe a cycle after a regular one.
 - The external trigger is driven high for a few cycles, or placed so that its
@@ -235,6 +235,7 @@ Limits
 - The model resolves a fetch's words at its issue, from the waveform memory of
   that cycle. The specification forbids waveform writes while the block is
   armed or busy, so the result is the same.
-- Where the specification is silent (a disarm while a shot waits for its fire,
-  the cycle of CTRL.TRIG_EXT that gates a trigger, the timer while TRIG_EXT is
-  set), the tests stay away from the case.
+- No test places a disarm while a shot waits for its fire, a trigger in the
+  cycle in which a single sweep ends by a skipped entry, or an abort in the cycle
+  of the fire strobe. The model follows the specification in these cases, but
+  they are not exercised.
