@@ -13,6 +13,14 @@ if [ "$block" = tfm ]; then
   data_files="rtl/tfm/npa_tfm_capture*.sv rtl/tfm/npa_tfm_dgen*.sv rtl/tfm/npa_tfm_sum*.sv rtl/tfm/npa_tfm_accum*.sv rtl/tfm/npa_tfm_out*.sv"
   control_test=t_tfm_regs
   data_test=t_tfm_random
+elif [ "$block" = txc ]; then
+  # The sequencer, the registers and the law fetch decide what fires and when, so they
+  # are control. The channel, its interpolator and the law memory carry the samples.
+  seed="${1:-neenah-paut-txc-mutants}"
+  control_files="rtl/txc/npa_txc_regs*.sv rtl/txc/npa_txc_seq*.sv rtl/txc/npa_txc_fetch*.sv"
+  data_files="rtl/txc/npa_txc_chan*.sv rtl/txc/npa_txc_interp*.sv rtl/txc/npa_txc_lawmem*.sv"
+  control_test=t_txc_regs
+  data_test=t_txc_random
 else
   seed="${1:-neenah-paut-mutants}"
   control_files="rtl/npa_regs*.sv rtl/npa_lawmem.sv rtl/npa_seq*.sv rtl/npa_tx.sv"
@@ -86,7 +94,7 @@ for class in control data; do
     new="${text/"$from"/"$to"}"
     id=$((id + 1))
     case "$file" in
-      rtl/npa_regs*|rtl/npa_lawmem*|rtl/tfm/npa_tfm_regs*) test=$control_test ;;
+      rtl/npa_regs*|rtl/npa_lawmem*|rtl/tfm/npa_tfm_regs*|rtl/txc/npa_txc_regs*) test=$control_test ;;
       *) test=$data_test ;;
     esac
     old_trim=$(echo "$text" | sed 's/^[[:space:]]*//')
