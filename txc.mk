@@ -34,6 +34,7 @@ include $(sort $(wildcard model/txc/*.mk))
 include $(sort $(wildcard dv/txc/unit/*/*.mk))
 include $(wildcard dv/txc/tb/tb.mk)
 include dv/txc/harness/harness.mk
+include formal/txc/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 

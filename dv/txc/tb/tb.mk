@@ -50,12 +50,12 @@ TEST_TARGETS += tb-test
 
 tb-always:
 
-$(TB_F): $(TB_DIR)/tb.mk $(RTL_F)
+$(TB_F): $(TB_DIR)/tb.mk $(RTL_F) formal/txc/sva.f
 	@mkdir -p $(@D)
-	printf '%s\n' "-f $(RTL_F)" "+incdir+$(TB_DIR)" $(TB_SOURCES) > $@
+	printf '%s\n' "-f $(RTL_F)" "-f formal/txc/sva.f" "+incdir+$(TB_DIR)" $(TB_SOURCES) > $@
 
 # A failed build leaves no binary, so every test of that simulator reports FAIL.
-$(TB_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(TB_C_SOURCES) $(TB_C_HEADERS) $(TB_RTL)
+$(TB_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(shell cat formal/txc/sva.f) $(TB_C_SOURCES) $(TB_C_HEADERS) $(TB_RTL)
 	@mkdir -p $(TB_VL_DIR)
 	@rm -f $@
 	@verilator $(TB_VL_FLAGS) --top-module $(TB_TOP) $(TOP_PARAMS) -f $(TB_F) $(TB_C_SOURCES) \

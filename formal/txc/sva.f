@@ -1,0 +1,3 @@
+formal/txc/npa_txc_seq_check.sv
+formal/txc/npa_txc_chan_check.sv
+formal/txc/npa_txc_bind.sv
