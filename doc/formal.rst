@@ -766,3 +766,89 @@ reads, and the sequencer has left the processing phase by then. m28 adds a loop
 pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which the
 simulator runs as the original, while the proof reads the out-of-range accesses
 differently and finds a difference (``MUTANT_PROOF_IDS=m28``).
+
+Coded transmit beamformer
+-------------------------
+
+``make formal BLOCK=txc`` runs the proofs of the transmit block from
+``formal/txc/`` with the rules of the TFM engine: one SymbiYosys task a proof, a
+pass only on exit 0, and every property written once as an immediate assertion
+for the proof and once as a concurrent assertion that
+``formal/txc/npa_txc_bind.sv`` binds into the design for the testbench
+(``formal/txc/sva.f``, which ``dv/txc/tb/tb.mk`` reads). A failing proof that is
+listed in ``dv/known_issues.tsv`` is reported and does not fail the target.
+
+Each proof takes one unit with a free environment. The proofs read the design
+with ``SYNTHESIS`` defined, so the unit's own assertions on its environment are
+left out and every input is free in every cycle. This admits more behaviour
+than the top can show, which keeps a passed proof sound.
+
+- ``npa_txc_seq`` at ``NCH`` = 8, ``NLAW`` = 4 and ``CLK_PER_SAMPLE`` = 2.
+  Triggers, strobes, commands, settings, ``SEQ_LEN``, the table data and the
+  fetch results are free.
+- ``npa_txc_chan`` at ``DAC_W`` = 8 and ``WAVE_DEPTH`` = 256. The waveform
+  memory is replaced by a stand-in whose read data are free
+  (``formal/txc/npa_txc_chan_stubs.sv``). Loads, fires, aborts, the enable lead
+  and tail and the memory port are free.
+
+The checker of the sequencer keeps its own copy of the next entry of the
+sweep, a flag for a fetched entry that has not been used up, and a flag for an
+accepted trigger whose shot has not fired. An entry is used up by its fire, its
+abandon or its skip while the block is armed. A disarmed block holds no entry.
+
+======================= ================================================================
+Property                Statement
+======================= ================================================================
+``seq_entry_order``     every table read takes the entry after the last one read, and
+                        entry 0 after a sweep boundary
+``seq_entry_once``      an entry is used up only once, and only after it was read
+``seq_entry_kept``      no entry is read while an earlier one of the sweep is unused
+``seq_sweep_whole``     a sweep boundary, where a swap and a commit apply, comes only
+                        when no read entry is unused, so one sweep runs one
+                        configuration
+``seq_shot_once``       every fire or abandon follows exactly one accepted trigger
+``seq_shot_kept``       no trigger is accepted while an accepted one has not fired or
+                        been abandoned
+``seq_trigger_kept``    a trigger of an armed block that is neither accepted nor
+                        counted as an overrun is held in the next cycle
+``seq_abort_chan``      the elements get the abort in the cycle after the sequencer
+                        acts on it
+``chan_abort_quiet``    from the cycle after an element's abort to its next fire, its
+                        enable is low and its word is zero
+======================= ================================================================
+
+Together ``seq_abort_chan`` and ``chan_abort_quiet`` give the abort bound of the
+specification: every enable is low and every word is zero within two cycles of
+the cycle in which the sequencer acts on ``CMD.ABORT``.
+
+The ``reach`` tasks expect a counterexample, which shows that the proofs reach
+a sweep boundary at the end of a continuous sweep and an element with its
+enable high and a word that is not zero. They run to depth 30 and 24 and find
+their event at step 14 and 13.
+
+Transmit results
+~~~~~~~~~~~~~~~~
+
+``make -j2 formal BLOCK=txc`` under ``taskset -c 2-3`` took 1 min 54 s on the
+shared machine (load about 46). The times are the clock times that SymbiYosys
+prints.
+
+=========================== ============================================== ================== =====
+Proof                       Unit and size                                  Kind               Time
+=========================== ============================================== ================== =====
+``npa_txc_seq-nch8``        ``npa_txc_seq``, ``NCH`` 8, ``NLAW`` 4         full proof (PDR)   fails
+``npa_txc_seq-nch8_wdog``   the same, without a trigger in the cycle       full proof (PDR)   54 s
+                            after a watchdog abandon
+``npa_txc_seq-nch8_reach``  a continuous sweep that wraps                  reached            22 s
+``npa_txc_chan-dac8``       ``npa_txc_chan``, ``DAC_W`` 8, 256 samples     full proof (PDR)   54 s
+``npa_txc_chan-dac8_reach`` an element that sends a word                   reached            40 s
+=========================== ============================================== ================== =====
+
+``npa_txc_seq-nch8`` fails ``seq_shot_kept`` at step 19. The watchdog abandons
+a shot, and the phase is back to idle in the next cycle, while the abandoned
+entry still reads as ready. A trigger in that cycle is accepted, and the shot
+goes to setup while the next entry is fetched. With a skipped next entry the
+same trace fails ``seq_entry_once`` at step 33, where the shot fires an entry
+that is already used up. The failure is listed in ``dv/known_issues.tsv``.
+``npa_txc_seq-nch8_wdog`` assumes that no trigger is accepted in the cycle
+after an abandon and proves every other property of the sequencer.
