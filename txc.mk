@@ -35,6 +35,7 @@ include $(sort $(wildcard dv/txc/unit/*/*.mk))
 include $(wildcard dv/txc/tb/tb.mk)
 include dv/txc/harness/harness.mk
 include formal/txc/formal.mk
+include dv/mutants/txc_mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 

@@ -6,6 +6,8 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 if [ "${MUTANT_BLOCK:-beamformer}" = tfm ]; then
   table=dv/mutants/tfm_mutants.tsv
+elif [ "${MUTANT_BLOCK:-beamformer}" = txc ]; then
+  table=dv/mutants/txc_mutants.tsv
 fi
 failed=0
 
@@ -16,7 +18,7 @@ while IFS=$'\t' read -r id class file line old new test; do
     continue
   fi
   # Lines elsewhere that hold the same text, to help move the row by hand.
-  found=$(grep -nF -- "$old" rtl/*.sv rtl/lib/*.sv rtl/tfm/*.sv 2>/dev/null |
+  found=$(grep -nF -- "$old" rtl/*.sv rtl/lib/*.sv rtl/tfm/*.sv rtl/txc/*.sv 2>/dev/null |
     awk -F: -v text="$old" '{ rest = $0; sub(/^[^:]*:[^:]*:[[:space:]]*/, "", rest); if (rest == text) print $1 ":" $2 }' |
     paste -sd' ' -)
   printf '%s\tmoved\t%s:%s\t%s\n' "$id" "$file" "$line" "${found:-gone}"

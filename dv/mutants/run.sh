@@ -11,6 +11,14 @@ if [ "${MUTANT_BLOCK:-beamformer}" = tfm ]; then
   out="$PWD/build/tfm_mutants"
   config="BLOCK=tfm NCH=16 CLK_PER_SAMPLE=2 ADC_W=14 ASCAN_DEPTH=512 NPIX_MAX=4096"
   config_dir=tfm_n16_c2_a14_d512_p4096
+elif [ "${MUTANT_BLOCK:-beamformer}" = txc ]; then
+  table=dv/mutants/txc_mutants.tsv
+  waivers=dv/mutants/txc_waivers.tsv
+  proved=dv/mutants/txc_proved.tsv
+  known_prefix=txc-
+  out="$PWD/build/txc_mutants"
+  config="BLOCK=txc NCH=16 NLAW=32 WAVE_DEPTH=256 NWAVE=2 CLK_PER_SAMPLE=2 TXC_CHAN_SIMS=sim TXC_CHAN_CONFIGS=build"
+  config_dir=txc_n16_w12_d256_v2_l32_c2
 else
   table=dv/mutants/mutants.tsv
   waivers=dv/mutants/waivers.tsv
@@ -71,11 +79,22 @@ PY
     else
       echo FAIL > "$result"
     fi
-  elif ! (cd "$dir" && timeout "$limit" make --no-print-directory $config "build/$config_dir/tb/sim/$test.result" > "$dir/run.log" 2>&1); then
-    if [ ! -f "$result" ]; then
-      echo "timeout" > "$out/$id.status"
-      return
+  else
+    # A row may name several top-level tests joined by +, and it is killed when any fails.
+    local name results=()
+    for name in ${test//+/ }; do
+      results+=("$dir/build/$config_dir/tb/sim/$name.result")
+    done
+    if ! (cd "$dir" && timeout "$limit" make -k --no-print-directory $config "${results[@]#$dir/}" > "$dir/run.log" 2>&1); then
+      for name in "${results[@]}"; do
+        if [ ! -f "$name" ]; then
+          echo "timeout" > "$out/$id.status"
+          return
+        fi
+      done
     fi
+    result="$dir/result"
+    if cat "${results[@]}" | grep -qv '^PASS'; then echo FAIL > "$result"; else echo PASS > "$result"; fi
   fi
   if grep -q '^PASS' "$result"; then
     echo "survived" > "$out/$id.status"
@@ -99,6 +118,9 @@ in_units() {
 grep -v '^#' "$table" | tail -n +2 | grep -v '^$' |
   while IFS=$'\t' read -r id class file line old new test; do
     in_units "$file" || continue
+    # The make include may name the test of a row in place of the drawn one.
+    chosen=$(printf '%s\n' ${MUTANT_TESTS:-} | sed -n "s/^$id=//p")
+    test="${chosen:-$test}"
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 

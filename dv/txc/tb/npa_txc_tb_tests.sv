@@ -67,6 +67,7 @@ package npa_txc_tb_tests_pkg;
         "t_txc_en_edges": t_txc_en_edges();
         "t_txc_meet": t_txc_meet();
         "t_txc_throughput": t_txc_throughput();
+        "t_txc_law_readback": t_txc_law_readback();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
       finish();
@@ -246,6 +247,7 @@ package npa_txc_tb_tests_pkg;
     `include "npa_txc_tests_errors.svh"
     `include "npa_txc_tests_reset.svh"
     `include "npa_txc_tests_corner.svh"
+    `include "npa_txc_tests_signoff.svh"
   endclass
 
 endpackage
