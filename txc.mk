@@ -34,6 +34,7 @@ include $(sort $(wildcard model/txc/*.mk))
 include $(sort $(wildcard dv/txc/unit/*/*.mk))
 include $(wildcard dv/txc/tb/tb.mk)
 include dv/txc/harness/harness.mk
+include dv/coverage/txc_coverage.mk
 include formal/txc/formal.mk
 include dv/mutants/txc_mutants.mk
 
