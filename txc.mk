@@ -37,6 +37,7 @@ include dv/txc/harness/harness.mk
 include dv/coverage/txc_coverage.mk
 include formal/txc/formal.mk
 include dv/mutants/txc_mutants.mk
+include formal/txc/mutants/mutants_proof.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth clean
 
