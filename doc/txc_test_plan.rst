@@ -182,6 +182,11 @@ t_txc_meet            requests placed in exact cycles: a CNT_SHOTS clear served
                       ABORT acted on in the fire cycle, a trigger in the cycle
                       of a DISARM, an ERR clear in the cycle of an early strobe,
                       and a write and a read whose handshakes meet
+t_txc_stop_edges      a disarm while a shot waits for its strobe (the shot fires,
+                      no fetch or sweep end follows), an abort in the cycle of
+                      the fire strobe (the shot never fires), and a trigger in
+                      the cycle in which a single sweep ends at a skipped entry
+                      (ignored)
 t_txc_throughput      see below (Verilator only)
 ===================== ==============================================================
 
@@ -235,7 +240,3 @@ Limits
 - The model resolves a fetch's words at its issue, from the waveform memory of
   that cycle. The specification forbids waveform writes while the block is
   armed or busy, so the result is the same.
-- No test places a disarm while a shot waits for its fire, a trigger in the
-  cycle in which a single sweep ends by a skipped entry, or an abort in the cycle
-  of the fire strobe. The model follows the specification in these cases, but
-  they are not exercised.

@@ -66,6 +66,7 @@ package npa_txc_tb_tests_pkg;
         "t_txc_swap_mid": t_txc_swap_mid();
         "t_txc_en_edges": t_txc_en_edges();
         "t_txc_meet": t_txc_meet();
+        "t_txc_stop_edges": t_txc_stop_edges();
         "t_txc_throughput": t_txc_throughput();
         default: $fatal(1, "unknown test %s", test_name);
       endcase

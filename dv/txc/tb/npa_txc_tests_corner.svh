@@ -517,3 +517,79 @@ task t_txc_meet();
   if (data != 7) fail($sformatf("the read that met a write returned %0d, expected the written 7", data));
   check_registers();
 endtask
+
+// A disarm while a shot waits for its strobe, an abort in the cycle of the fire
+// strobe, and a trigger in the cycle in which a single sweep ends by a skipped entry
+task t_txc_stop_edges();
+  int samples[$];
+  longint shots;
+  longint t;
+  longint strobe_cycle;
+  bring_up();
+  samples = '{full_scale() / 2, 0, 0, 0};
+  write_wave(-1, 0, samples);
+  set_desc(0, 0, 1);
+  flat_law(0, 600, 0);
+  write_law(0);
+  write_law(nlaw / 2);
+  write_seq(0, 0, 0, 0);
+  write_seq(0, 1, 0, 0);
+  set_sweep(0, BankA, 2);
+  set_shot(1'b1, 0, 0);
+  wr(RegWdog, 0);
+  command(CmdCommit | CmdSwap);
+  wr(RegCtrl, CtrlTrigExt);
+
+  // Disarm in the strobe wait: the shot fires on the next strobe, and no fetch
+  // or sweep end follows it.
+  command(CmdArm);
+  wait_cycles(t_fetch() + 2);
+  strobe_run = 1'b0;
+  ext_trigger(2);
+  wait_cycles(npa_txc_model_constant(model, "T_SETUP") + 6);
+  command(CmdDisarm);
+  if (phase_at_action != 2) fail($sformatf("the disarm acted in phase %0d, expected the wait", phase_at_action));
+  shots = trig_seen;
+  wait_cycles(10);
+  strobe_run = 1'b1;
+  wait_cycles(60);
+  if (trig_seen != shots + 1) fail("the shot that waited through a disarm did not fire once");
+  wait_idle();
+  check_registers();
+
+  // Abort acted on in the cycle of the fire strobe: the shot never fires.
+  command(CmdArm);
+  wait_cycles(t_fetch() + 2);
+  strobe_run = 1'b0;
+  wait_cycles(4);
+  t = npa_txc_model_cycle(model) + 6;
+  strobe_cycle = t + npa_txc_model_constant(model, "T_SETUP") + 3;
+  trig_at_model = t;
+  strobe_at_model = '{strobe_cycle};
+  shots = trig_seen;
+  write_served_in(strobe_cycle - 1, RegCmd, CmdAbort);
+  wait_cycles(40);
+  strobe_at_model.delete();
+  strobe_run = 1'b1;
+  if (phase_at_action != 2) fail($sformatf("the abort acted in phase %0d, expected the wait", phase_at_action));
+  if (trig_seen != shots) fail("a shot aborted in the cycle of its fire strobe fired");
+  wait_idle();
+  check_registers();
+
+  // The second entry lies in bank B, which the sweep does not allow: the single
+  // sweep ends at its skip, and a trigger in that cycle is ignored.
+  write_seq(0, 1, nlaw / 2, 0);
+  set_shot(1'b0, 0, 0);
+  command(CmdCommit);
+  command(CmdArm);
+  ext_shots(1);
+  while (npa_txc_model_last_fire(model) < 0 || npa_txc_model_cycle(model) <= npa_txc_model_last_fire(model)) begin
+    @(posedge vif.clk);
+  end
+  trig_at_model = npa_txc_model_last_fire(model) + t_fetch();
+  shots = trig_seen;
+  wait_cycles(t_fetch() + 40);
+  if (trig_seen != shots) fail("a trigger in the cycle of the sweep's end fired a shot");
+  wait_idle();
+  check_registers();
+endtask

@@ -22,7 +22,8 @@ TB_TESTS ?= t_txc_regs t_txc_data_ports t_txc_single t_txc_continuous t_txc_gola
             t_txc_abort_play t_txc_reset_setup t_txc_reset_wait t_txc_reset_play \
             t_txc_abort_quiet t_txc_max_delay t_txc_phase15 t_txc_one_sample t_txc_weights \
             t_txc_overshoot t_txc_short_shot t_txc_trig_at_end t_txc_trig_after_arm \
-            t_txc_swap_mid t_txc_en_edges t_txc_meet t_txc_throughput
+            t_txc_swap_mid t_txc_en_edges t_txc_meet \
+            t_txc_stop_edges t_txc_throughput
 TB_VERILATOR_ONLY := t_txc_throughput
 TB_SEED = $(shell echo $(1) | cksum | cut -c1-5)
 
