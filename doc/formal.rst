@@ -852,3 +852,46 @@ same trace fails ``seq_entry_once`` at step 33, where the shot fires an entry
 that is already used up. The failure is listed in ``dv/known_issues.tsv``.
 ``npa_txc_seq-nch8_wdog`` assumes that no trigger is accepted in the cycle
 after an abandon and proves every other property of the sequencer.
+
+Transmit mutants
+~~~~~~~~~~~~~~~~
+
+The block's 30 mutants are in ``dv/mutants/txc_mutants.tsv``, drawn once by
+``MUTANT_BLOCK=txc dv/mutants/draw.sh`` on the seed ``neenah-paut-txc-mutants``
+and committed before the first run. They are deliberate test bugs, applied to a
+copy of the design in the build folder. The 15 control rows come from the
+registers, the sequencer and the law fetch (``npa_txc_regs*``,
+``npa_txc_seq*``, ``npa_txc_fetch*``), which decide what fires and when. The 15
+data rows come from the channel, its interpolator and the law memory
+(``npa_txc_chan*``, ``npa_txc_interp*``, ``npa_txc_lawmem*``), which carry the
+samples and the laws. The rows fall into the units as follows: regs_mem 7,
+regs 3, regs_events 1, fetch 3, seq 1, chan 9, interp 2 and lawmem 4.
+
+``make mutants BLOCK=txc`` applies each row to a copy at ``NCH`` 16, ``NLAW``
+32, ``WAVE_DEPTH`` 256, ``NWAVE`` 2 and ``CLK_PER_SAMPLE`` 2 and runs the tests
+that ``TXC_MUTANT_TESTS`` in ``dv/mutants/txc_mutants.mk`` names for it in the
+simulator. A row may name several top-level tests joined by ``+`` and is
+killed when any of them fails, or ``unit-txc-chan`` for the channel unit
+testbench. The first run with the drawn tests and our first choices killed 20
+rows. ``t_txc_law_readback`` (``dv/txc/tb/npa_txc_tests_signoff.svh``), which
+writes two laws in one stream across the law boundary and reads them back,
+kills m05, m08 and m27, which break the read-ahead, the law step at the last
+element and the read of the law memory. m13 is killed by ``t_txc_regs`` and m21
+by ``t_txc_abort_play``, which are now in their rows.
+
+The last run, ``make mutants BLOCK=txc TXC_MUTANT_JOBS=2`` under ``taskset -c
+2-3``, took 2 min 49 s and gave 25 killed, 2 waived and 3 survivors, so the
+target fails. m07 replaces ``>`` by ``>=`` in a maximum and is proved
+equivalent by ``make mutant-proofs BLOCK=txc`` (eqy with its ``sby`` strategy,
+every partition proved by induction, ``formal/txc/mutants/m07.eqy``). The row
+goes into ``dv/mutants/txc_proved.tsv`` once that target passes. m03 and m20
+cannot be killed (a third table copy whose read data go nowhere, and
+``ph_q + 2`` in place of ``ph_q - 2`` in two bits), but their equivalence checks
+split the units into about 2,400 and 1,800 partitions and did not finish, so
+both are listed in ``dv/known_issues.tsv``. A miter proved by ABC, as for the
+TFM rows, should close them.
+
+Two rows are waived in ``dv/mutants/txc_waivers.tsv``. m06 changes the reset
+value of a read select that every read loads before its data are used. m18
+grants the law memory's register port without a request or against the fetch,
+which the register decode never lets happen at the block's ports.
