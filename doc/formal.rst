@@ -881,10 +881,11 @@ by ``t_txc_abort_play``, which are now in their rows.
 
 The last run, ``make mutants BLOCK=txc TXC_MUTANT_JOBS=2`` under ``taskset -c
 2-3``, took 2 min 49 s and gave 25 killed, 2 waived and 3 survivors, so the
-target fails. m07 replaces ``>`` by ``>=`` in a maximum and is proved
+target failed. m07 replaces ``>`` by ``>=`` in a maximum and is proved
 equivalent by ``make mutant-proofs BLOCK=txc`` (eqy with its ``sby`` strategy,
-every partition proved by induction, ``formal/txc/mutants/m07.eqy``). The row
-goes into ``dv/mutants/txc_proved.tsv`` once that target passes. m03 and m20
+every partition proved by induction, ``formal/txc/mutants/m07.eqy``), which
+took 3 min 51 s under ``taskset -c 4-7`` on the shared machine. The row is in
+``dv/mutants/txc_proved.tsv``. m03 and m20
 cannot be killed (a third table copy whose read data go nowhere, and
 ``ph_q + 2`` in place of ``ph_q - 2`` in two bits), but their equivalence checks
 split the units into about 2,400 and 1,800 partitions and did not finish, so
