@@ -278,3 +278,66 @@ shot phase need a code that no state uses. The others need these stimuli:
 Of the 18 cover properties 17 were reached. ``clear_meets_event_c`` (a clearing
 write to ``ERR`` in the cycle of an event of the same bit) has no test yet and
 is listed in the known issues.
+
+Coded transmit beamformer
+-------------------------
+
+``make coverage BLOCK=txc`` measures the transmit block in the same way on its
+own top-level testbench (``dv/txc/tb/``). ``dv/coverage/txc_coverage.mk``
+hands the testbench's source lists to the rule above and points it at
+``dv/coverage/txc_exclusions.txt``. The measured files are those of
+``rtl/npa_txc.f``. Every test of the testbench runs except
+``t_txc_throughput``, whose full-length sweep the coverage counters slow past
+the time limit. The channel unit testbench (``dv/txc/unit/chan``) is built a
+second time with the counters at the build's ``DAC_W`` and ``WAVE_DEPTH`` and
+its data join the merge as one more run, because it drives weights, phases and
+lengths that the top-level tests reach only in part.
+
+The target also checks the cover points of the test plan
+(``doc/txc_test_plan.rst``). Each point must appear on a ``cover`` line of at
+least one passing test, and a point that never does fails the run.
+
+We measure at ``NCH=16 NLAW=32 WAVE_DEPTH=256 NWAVE=2 CLK_PER_SAMPLE=2``
+(``DAC_W`` 12), the build of the mutant runs, because the default build of 64
+elements makes the instrumented model several times larger and slower to
+compile while it adds no logic that the small build lacks. The proof checkers of
+``formal/txc/sva.f`` are bound.
+
+With the merged testbench all 37 top-level runs and the unit run passed and were
+merged. ``make coverage BLOCK=txc NCH=16 NLAW=32 WAVE_DEPTH=256 NWAVE=2
+CLK_PER_SAMPLE=2 -j2`` took 2 min 40 s under ``taskset -c 2-3``, with the
+top-level model built again and the unit model already built. The first run,
+with both builds, took about 10 min on a machine at a load of about 46.
+
+=================================== ================= =================
+File                                Lines             Branches
+=================================== ================= =================
+``lib/npa_ram_1r1w.sv``             4/4 (100%)        4/4 (100%)
+``lib/npa_ram_1rw.sv``              4/4 (100%)        4/4 (100%)
+``lib/npa_sync.sv``                 3/3 (100%)        2/2 (100%)
+``lib/npa_reset_sync.sv``           1/1 (100%)        2/2 (100%)
+``lib/npa_axil_slave.sv``           8/8 (100%)        22/22 (100%)
+``txc/npa_txc_regs_events.sv``      5/5 (100%)        6/6 (100%)
+``txc/npa_txc_regs_mem.sv``         15/16 (93.8%)     55/58 (94.8%)
+``txc/npa_txc_regs.sv``             37/37 (100%)      46/46 (100%)
+``txc/npa_txc_seq.sv``              24/24 (100%)      68/68 (100%)
+``txc/npa_txc_lawmem.sv``           3/3 (100%)        8/8 (100%)
+``txc/npa_txc_fetch.sv``            13/13 (100%)      16/16 (100%)
+``txc/npa_txc_interp.sv``           24/24 (100%)      8/8 (100%)
+``txc/npa_txc_chan.sv``             19/19 (100%)      30/30 (100%)
+``txc/npa_txc_top.sv``              4/4 (100%)        8/8 (100%)
+**Total**                           164/165 (99.4%)   279/282 (98.9%)
+=================================== ================= =================
+
+The exclusions in ``dv/coverage/txc_exclusions.txt`` remove 31 points: the
+checkers under ```ifndef SYNTHESIS`` (2) and the macro shape functions of the
+RAM wrappers (29).
+
+The four points never reached belong to one case: a waveform row write that
+must wait because an element is still busy while the block is disarmed and
+idle. The write is then held and placed when the port is free. Its cover
+property ``wave_write_waits_c`` is the one of nine that no test reaches, and it
+is listed in ``dv/known_issues.tsv``. A test would write a waveform row in the
+cycle in which the last shot's tail ends after a disarm.
+
+All 21 cover points of the test plan were reached.
