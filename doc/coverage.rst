@@ -337,7 +337,8 @@ The four points never reached belong to one case: a waveform row write that
 must wait because an element is still busy while the block is disarmed and
 idle. The write is then held and placed when the port is free. Its cover
 property ``wave_write_waits_c`` is the one of nine that no test reaches, and it
-is listed in ``dv/known_issues.tsv``. A test would write a waveform row in the
-cycle in which the last shot's tail ends after a disarm.
+is listed in ``dv/known_issues.tsv``. We have not yet found a sequence at the
+ports that leaves an element busy once the block reports itself idle, so the
+case may be unreachable from the ports.
 
 All 21 cover points of the test plan were reached.
