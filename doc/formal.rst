@@ -892,6 +892,10 @@ split the units into about 2,400 and 1,800 partitions and did not finish, so
 both are listed in ``dv/known_issues.tsv``. A miter proved by ABC, as for the
 TFM rows, should close them.
 
+With m07 in the proved table and m03 and m20 listed, the run after the last
+merge gave 25 killed, 1 proved equivalent, 2 waived and 2 known issues, and the
+target passed (1 min 20 s with two jobs under ``taskset -c 4-7``).
+
 Two rows are waived in ``dv/mutants/txc_waivers.tsv``. m06 changes the reset
 value of a read select that every read loads before its data are used. m18
 grants the law memory's register port without a request or against the fetch,
