@@ -179,8 +179,9 @@ module npa_txc_seq
   assign trigger = trig_ext_i ? ext_trigger_q : timer_hit;
   assign shot_busy = phase_q != TxcPhaseIdle;
   assign ready_now = next_ready_q || fetch_ready;
-  assign pending = (trigger || held_q) && armed_q && !shot_busy && !command_cycle;
-  assign accept = pending && ready_now;
+  assign pending = armed_q && !shot_busy
+                   && ((trigger && !command_cycle) || (held_q && !disarm_i && !abort_i));
+  assign accept = pending && ((ready_now && !abandon_q) || fetch_ready);
   assign ev_overrun_o = trigger && armed_q && shot_busy && !command_cycle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,7 +262,7 @@ module npa_txc_seq
       end
 
       // Held trigger
-      held_q <= pending && !ready_now && !(sweep_end && !continuous_i);
+      held_q <= pending && !accept && !(sweep_end && !continuous_i);
 
       // Next entry
       if (fetch_ready) begin
