@@ -133,6 +133,11 @@ t_txc_overrun         triggers while a shot plays, counted and skipped, the
 t_txc_watchdog        strobes stopped while a shot waits: abandoned at
                       t + T_SETUP + WDOG, the position advances; WDOG 0 waits
                       until an abort
+t_txc_wdog_trigger    a timer trigger in the cycle of a watchdog abandon, while
+                      the next entry is still fetched, is held until the fetch
+                      ends and fires the next entry whole
+t_txc_held_arm        a refused arm keeps a held external trigger, which fires
+                      when the first entry is ready
 t_txc_bank_skip       entries of bank B skipped in a bank A sweep, then bank A
                       entries skipped in continuous bank B sweeps
 t_txc_law_in_use      law writes to a bank in use refused while armed and while

@@ -41,6 +41,8 @@ package npa_txc_tb_tests_pkg;
         "t_txc_errors": t_txc_errors();
         "t_txc_overrun": t_txc_overrun();
         "t_txc_watchdog": t_txc_watchdog();
+        "t_txc_wdog_trigger": t_txc_wdog_trigger();
+        "t_txc_held_arm": t_txc_held_arm();
         "t_txc_bank_skip": t_txc_bank_skip();
         "t_txc_law_in_use": t_txc_law_in_use();
         "t_txc_wave_armed": t_txc_wave_armed();

@@ -219,3 +219,40 @@ task t_txc_wave_armed();
   wait_idle();
   check_registers();
 endtask
+
+// Timer trigger in the cycle of a watchdog abandon, while the next entry is fetched
+task t_txc_wdog_trigger();
+  int unsigned fetch_cycles;
+  bring_up();
+  fetch_cycles = t_fetch();
+  prepare_sweep(2, 3, 16 * 8, 8);
+  set_shot(1'b1, 0, 0, fetch_cycles - 5);
+  wr(RegWdog, 2 * (fetch_cycles - 5) - fetch_cycles - 4);
+  command(CmdCommit);
+  wr(RegCtrl, 0);
+  strobe_run = 1'b0;
+  wait_cycles(20);
+  command(CmdArm);
+  wait_cycles(3 * fetch_cycles);
+  check_registers();
+  strobe_run = 1'b1;
+  wait_cycles(200);
+  check_registers();
+  command(CmdAbort);
+  wait_idle();
+  check_registers();
+endtask
+
+// Refused arm while a trigger is held
+task t_txc_held_arm();
+  bring_up();
+  prepare_sweep(2, 3, 16 * 8, 8);
+  set_shot(1'b0, 0, 0);
+  command(CmdCommit);
+  wr(RegCtrl, CtrlTrigExt);
+  command(CmdArm);
+  ext_trigger(1);
+  command(CmdArm);
+  wait_cycles(200);
+  check_registers();
+endtask

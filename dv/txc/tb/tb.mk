@@ -16,7 +16,7 @@ TB_TIME_LIMIT ?= 1200
 # Tests and their fixed seeds. The throughput test runs a whole sweep of
 # full-length shots, which only Verilator runs within the time limit.
 TB_TESTS ?= t_txc_regs t_txc_data_ports t_txc_single t_txc_continuous t_txc_golay t_txc_random \
-            t_txc_backpressure t_txc_errors t_txc_overrun t_txc_watchdog t_txc_bank_skip \
+            t_txc_backpressure t_txc_errors t_txc_overrun t_txc_watchdog t_txc_wdog_trigger t_txc_held_arm t_txc_bank_skip \
             t_txc_law_in_use t_txc_wave_armed t_txc_reset_alone t_txc_reset_traffic \
             t_txc_reset_first t_txc_random_init t_txc_abort_setup t_txc_abort_wait \
             t_txc_abort_play t_txc_reset_setup t_txc_reset_wait t_txc_reset_play \
