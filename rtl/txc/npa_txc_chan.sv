@@ -164,8 +164,12 @@ module npa_txc_chan
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_addr_q    <= '0;
+      rows_left_q   <= '0;
+      stream_left_q <= '0;
+    end else if (start) begin
       row_addr_q    <= WaveRowW'(next_q.desc.start_row);
       rows_left_q   <= TxcLenW'((14'(next_q.desc.length) + 14'd3) >> 2);
       stream_left_q <= next_q.desc.length + TxcLenW'(2);

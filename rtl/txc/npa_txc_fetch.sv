@@ -112,20 +112,24 @@ module npa_txc_fetch
       row_valid_q <= 1'b0;
       row_last_q  <= 1'b0;
       ret_last_q  <= 1'b0;
+      ret_group_q <= '0;
+      row_group_q <= '0;
     end else begin
       ret_last_q  <= last_read;
       row_valid_q <= fetch_rvalid_i;
       row_last_q  <= fetch_rvalid_i && ret_last_q;
+      if (reading_q) begin
+        ret_group_q <= read_group_q;
+      end
+      if (fetch_rvalid_i) begin
+        row_group_q <= ret_group_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (reading_q) begin
-      ret_group_q <= read_group_q;
-    end
     if (fetch_rvalid_i) begin
-      row_q       <= fetch_rdata_i;
-      row_group_q <= ret_group_q;
+      row_q <= fetch_rdata_i;
     end
   end
 
@@ -142,11 +146,15 @@ module npa_txc_fetch
     if (!rst_ni) begin
       load_valid_q <= 1'b0;
       load_last_q  <= 1'b0;
+      load_group_q <= '0;
       done_q       <= '0;
     end else begin
       load_valid_q <= row_valid_q;
       load_last_q  <= row_last_q;
       done_q       <= {done_q[DoneLag-2:0], load_last_q};
+      if (row_valid_q) begin
+        load_group_q <= row_group_q;
+      end
     end
   end
 
@@ -160,7 +168,6 @@ module npa_txc_fetch
 
   always_ff @(posedge clk_i) begin
     if (row_valid_q) begin
-      load_group_q <= row_group_q;
       for (int slot = 0; slot < 4; slot++) begin
         load_q[slot].delay  <= row_q[slot].delay;
         load_q[slot].weight <= row_q[slot].weight;
