@@ -836,22 +836,19 @@ prints.
 =========================== ============================================== ================== =====
 Proof                       Unit and size                                  Kind               Time
 =========================== ============================================== ================== =====
-``npa_txc_seq-nch8``        ``npa_txc_seq``, ``NCH`` 8, ``NLAW`` 4         full proof (PDR)   fails
-``npa_txc_seq-nch8_wdog``   the same, without a trigger in the cycle       full proof (PDR)   54 s
-                            after a watchdog abandon
+``npa_txc_seq-nch8``        ``npa_txc_seq``, ``NCH`` 8, ``NLAW`` 4         full proof (PDR)   5 s
 ``npa_txc_seq-nch8_reach``  a continuous sweep that wraps                  reached            22 s
 ``npa_txc_chan-dac8``       ``npa_txc_chan``, ``DAC_W`` 8, 256 samples     full proof (PDR)   54 s
 ``npa_txc_chan-dac8_reach`` an element that sends a word                   reached            40 s
 =========================== ============================================== ================== =====
 
-``npa_txc_seq-nch8`` fails ``seq_shot_kept`` at step 19. The watchdog abandons
-a shot, and the phase is back to idle in the next cycle, while the abandoned
-entry still reads as ready. A trigger in that cycle is accepted, and the shot
-goes to setup while the next entry is fetched. With a skipped next entry the
-same trace fails ``seq_entry_once`` at step 33, where the shot fires an entry
-that is already used up. The failure is listed in ``dv/known_issues.tsv``.
-``npa_txc_seq-nch8_wdog`` assumes that no trigger is accepted in the cycle
-after an abandon and proves every other property of the sequencer.
+The first run of ``npa_txc_seq-nch8`` failed ``seq_shot_kept`` at step 19. The
+watchdog abandoned a shot, and the phase was back to idle in the next cycle
+while the abandoned entry still read as ready, so a trigger in that cycle was
+accepted and the shot went to setup while the next entry was fetched. The
+sequencer now accepts a trigger in the abandon cycle only on an entry whose
+fetch ends in that cycle, and holds it otherwise (``t_txc_wdog_trigger``). The
+proof passes on that RTL, and its time above is from the run after the change.
 
 Transmit mutants
 ~~~~~~~~~~~~~~~~

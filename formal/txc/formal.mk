@@ -3,7 +3,7 @@
 # only when SymbiYosys exits with 0, so a failed property, a time-out, an error and an
 # undecided induction all fail.
 FORMAL_DIR    := $(BUILD_DIR)/formal
-FORMAL_PROOFS := npa_txc_seq-nch8 npa_txc_seq-nch8_wdog npa_txc_seq-nch8_reach \
+FORMAL_PROOFS := npa_txc_seq-nch8 npa_txc_seq-nch8_reach \
                  npa_txc_chan-dac8 npa_txc_chan-dac8_reach
 FORMAL_LIMIT  ?= 1200
 FORMAL_INPUTS := $(wildcard formal/txc/*.sv formal/txc/*.sby) \

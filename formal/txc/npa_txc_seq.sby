@@ -1,7 +1,6 @@
 [tasks]
 nch8: files8 prove
 nch8_reach: files8_reach reach
-nch8_wdog: files8_wdog prove
 
 [options]
 prove: mode prove
@@ -17,7 +16,6 @@ reach: abc bmc3
 [script]
 files8: read_slang -DFORMAL -DSYNTHESIS -I rtl --top npa_txc_seq_formal -GNCH=8 -GNLAW=4 -f seq_files.f
 files8_reach: read_slang -DFORMAL -DSYNTHESIS -DNPA_FORMAL_REACH -I rtl --top npa_txc_seq_formal -GNCH=8 -GNLAW=4 -f seq_files.f
-files8_wdog: read_slang -DFORMAL -DSYNTHESIS -DNPA_FORMAL_WDOG_TRIGGER -I rtl --top npa_txc_seq_formal -GNCH=8 -GNLAW=4 -f seq_files.f
 prep -flatten -top npa_txc_seq_formal
 memory_map
 opt -full

@@ -90,10 +90,6 @@ module npa_txc_seq_check
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-`ifdef NPA_FORMAL_WDOG_TRIGGER
-      // Leaves out the trigger in the cycle after a watchdog abandon, the one known failure.
-      assume (!(accept && ev_wdog_o));
-`endif
       seq_entry_order : assert (!tab_re_o || tab_addr_o == next_entry_q);
       seq_entry_once : assert (!consume || entry_open_q);
       seq_entry_kept : assert (!tab_re_o || !entry_open_q);
