@@ -449,3 +449,63 @@ The reviewer also worked through and found sound: the waveform and law memory
 sizes, the multiplier count, the fetch time, the stage fit of a sample times a
 folded coefficient-weight product, the fire-to-first-word pipeline within
 T_TX, and saturation at a weight of -1023 with full-scale samples.
+
+Transmit RTL read-through
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of the transmit beamformer was read against its specification by a
+reviewer who had not written it, working concrete cases cycle by cycle. Two of
+the five findings were shown in simulation before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - TX5
+     - high
+     - ALIGN set, no strobes, a PRF period below T_FETCH and a watchdog that
+       abandons a shot in the cycle of the next timer trigger. The abandoned
+       entry still read as ready, so the trigger was accepted while the next
+       entry was being fetched, and the shot fired a half-loaded law or an
+       entry already skipped. The sequencer proof found the same trace.
+     - A trigger in the abandon cycle is accepted only on an entry whose fetch
+       ends in that cycle, and is held otherwise. STATUS.NEXT_READY keeps its
+       specified cycle.
+     - t_txc_wdog_trigger, make formal BLOCK=txc (npa_txc_seq-nch8)
+   * - TX6
+     - medium
+     - External trigger held while the first entry loads, then a second ARM,
+       which is refused. The command cycle also dropped the held trigger, so
+       the shot never fired.
+     - Only new triggers are ignored in a command cycle. A held trigger is
+       dropped by a disarm or an abort alone.
+     - t_txc_held_arm
+   * - TX7
+     - medium
+     - One flop each drives the output blank, the fire and the element abort
+       into all ``NCH`` elements, and the waveform write request reaches every
+       element's macro from the register decode. At ``NCH`` 128 these are
+       thousands of loads.
+     - None yet. Synthesis of the default build meets the clock with these nets
+       buffered (+84.8 ps by the layout estimate), but no layout was run and
+       ``NCH`` 128 was not synthesized. Listed in the README.
+     - make synth BLOCK=txc
+   * - TX8
+     - low
+     - The sequencer's span maximum chains three 14-bit comparisons in one
+       stage, and the shot length adds three variable operands in the cycle
+       of the fire decision.
+     - None yet. These paths meet the clock in synthesis of the default build,
+       where the latest paths lie in the element interpolators.
+     - make synth BLOCK=txc
+   * - TX9
+     - low
+     - Row, length and group counters of the channel and the fetch had no
+       reset. They are written before use, so no output was wrong.
+     - Reset added to each of them.
+     - make test BLOCK=txc (t_txc_random_init)
