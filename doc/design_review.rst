@@ -450,8 +450,8 @@ sizes, the multiplier count, the fetch time, the stage fit of a sample times a
 folded coefficient-weight product, the fire-to-first-word pipeline within
 T_TX, and saturation at a weight of -1023 with full-scale samples.
 
-Transmit RTL read-through
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Review of the transmit beamformer's RTL
+---------------------------------------
 
 The RTL of the transmit beamformer was read against its specification by a
 reviewer who had not written it, working concrete cases cycle by cycle. Two of
