@@ -628,7 +628,7 @@ specification:
   arrive later in four consecutive cycles. Both aborts come together, as the
   sequencer drives them, at any time until the unit reports the frame done.
   ``tready`` is free.
-- ``npa_tfm_regs_axi`` with a free register file behind it, a free master that
+- ``npa_axil_slave`` with a free register file behind it, a free master that
   holds each valid and its payload until it is taken, and two flops in front of
   its reset that stand in for the reset synchronizer of the top.
 
@@ -694,7 +694,7 @@ Proof                           Unit and size                                Kin
 ``npa_tfm_accum-pix16``         ``npa_tfm_accum``, 16 pixels, ``NCH`` 16     full proof (PDR)   8 s
 ``npa_tfm_accum-pix32``         ``npa_tfm_accum``, 32 pixels, ``NCH`` 16     full proof (PDR)   26 s
 ``npa_tfm_accum-pix16_reach``   a last transmit of more than one group       reached            2 s
-``npa_tfm_regs-axil``           ``npa_tfm_regs_axi``                         full proof (PDR)   1 s
+``npa_tfm_regs-axil``           ``npa_axil_slave``                           full proof (PDR)   1 s
 ``npa_tfm_regs-axil_reach``     a read completed on the register port        reached            1 s
 ``npa_tfm_out-beats1``          ``npa_tfm_out``, frames of 1 beat            full proof (PDR)   11 s
 ``npa_tfm_out-beats3``          ``npa_tfm_out``, frames of 3 beats           full proof (PDR)   138 s
@@ -766,3 +766,134 @@ reads, and the sequencer has left the processing phase by then. m28 adds a loop
 pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which the
 simulator runs as the original, while the proof reads the out-of-range accesses
 differently and finds a difference (``MUTANT_PROOF_IDS=m28``).
+
+Coded transmit beamformer
+-------------------------
+
+``make formal BLOCK=txc`` runs the proofs of the transmit block from
+``formal/txc/`` with the rules of the TFM engine: one SymbiYosys task a proof, a
+pass only on exit 0, and every property written once as an immediate assertion
+for the proof and once as a concurrent assertion that
+``formal/txc/npa_txc_bind.sv`` binds into the design for the testbench
+(``formal/txc/sva.f``, which ``dv/txc/tb/tb.mk`` reads). A failing proof that is
+listed in ``dv/known_issues.tsv`` is reported and does not fail the target.
+
+Each proof takes one unit with a free environment. The proofs read the design
+with ``SYNTHESIS`` defined, so the unit's own assertions on its environment are
+left out and every input is free in every cycle. This admits more behaviour
+than the top can show, which keeps a passed proof sound.
+
+- ``npa_txc_seq`` at ``NCH`` = 8, ``NLAW`` = 4 and ``CLK_PER_SAMPLE`` = 2.
+  Triggers, strobes, commands, settings, ``SEQ_LEN``, the table data and the
+  fetch results are free.
+- ``npa_txc_chan`` at ``DAC_W`` = 8 and ``WAVE_DEPTH`` = 256. The waveform
+  memory is replaced by a stand-in whose read data are free
+  (``formal/txc/npa_txc_chan_stubs.sv``). Loads, fires, aborts, the enable lead
+  and tail and the memory port are free.
+
+The checker of the sequencer keeps its own copy of the next entry of the
+sweep, a flag for a fetched entry that has not been used up, and a flag for an
+accepted trigger whose shot has not fired. An entry is used up by its fire, its
+abandon or its skip while the block is armed. A disarmed block holds no entry.
+
+======================= ================================================================
+Property                Statement
+======================= ================================================================
+``seq_entry_order``     every table read takes the entry after the last one read, and
+                        entry 0 after a sweep boundary
+``seq_entry_once``      an entry is used up only once, and only after it was read
+``seq_entry_kept``      no entry is read while an earlier one of the sweep is unused
+``seq_sweep_whole``     a sweep boundary, where a swap and a commit apply, comes only
+                        when no read entry is unused, so one sweep runs one
+                        configuration
+``seq_shot_once``       every fire or abandon follows exactly one accepted trigger
+``seq_shot_kept``       no trigger is accepted while an accepted one has not fired or
+                        been abandoned
+``seq_trigger_kept``    a trigger of an armed block that is neither accepted nor
+                        counted as an overrun is held in the next cycle
+``seq_abort_chan``      the elements get the abort in the cycle after the sequencer
+                        acts on it
+``chan_abort_quiet``    from the cycle after an element's abort to its next fire, its
+                        enable is low and its word is zero
+======================= ================================================================
+
+Together ``seq_abort_chan`` and ``chan_abort_quiet`` give the abort bound of the
+specification: every enable is low and every word is zero within two cycles of
+the cycle in which the sequencer acts on ``CMD.ABORT``.
+
+The ``reach`` tasks expect a counterexample, which shows that the proofs reach
+a sweep boundary at the end of a continuous sweep and an element with its
+enable high and a word that is not zero. They run to depth 30 and 24 and find
+their event at step 14 and 13.
+
+Transmit results
+~~~~~~~~~~~~~~~~
+
+``make -j2 formal BLOCK=txc`` under ``taskset -c 2-3`` took 1 min 54 s on the
+shared machine (load about 46). The times are the clock times that SymbiYosys
+prints.
+
+=========================== ============================================== ================== =====
+Proof                       Unit and size                                  Kind               Time
+=========================== ============================================== ================== =====
+``npa_txc_seq-nch8``        ``npa_txc_seq``, ``NCH`` 8, ``NLAW`` 4         full proof (PDR)   5 s
+``npa_txc_seq-nch8_reach``  a continuous sweep that wraps                  reached            22 s
+``npa_txc_chan-dac8``       ``npa_txc_chan``, ``DAC_W`` 8, 256 samples     full proof (PDR)   54 s
+``npa_txc_chan-dac8_reach`` an element that sends a word                   reached            40 s
+=========================== ============================================== ================== =====
+
+The first run of ``npa_txc_seq-nch8`` failed ``seq_shot_kept`` at step 19. The
+watchdog abandoned a shot, and the phase was back to idle in the next cycle
+while the abandoned entry still read as ready, so a trigger in that cycle was
+accepted and the shot went to setup while the next entry was fetched. The
+sequencer now accepts a trigger in the abandon cycle only on an entry whose
+fetch ends in that cycle, and holds it otherwise (``t_txc_wdog_trigger``). The
+proof passes on that RTL, and its time above is from the run after the change.
+
+Transmit mutants
+~~~~~~~~~~~~~~~~
+
+The block's 30 mutants are in ``dv/mutants/txc_mutants.tsv``, drawn once by
+``MUTANT_BLOCK=txc dv/mutants/draw.sh`` on the seed ``neenah-paut-txc-mutants``
+and committed before the first run. They are deliberate test bugs, applied to a
+copy of the design in the build folder. The 15 control rows come from the
+registers, the sequencer and the law fetch (``npa_txc_regs*``,
+``npa_txc_seq*``, ``npa_txc_fetch*``), which decide what fires and when. The 15
+data rows come from the channel, its interpolator and the law memory
+(``npa_txc_chan*``, ``npa_txc_interp*``, ``npa_txc_lawmem*``), which carry the
+samples and the laws. The rows fall into the units as follows: regs_mem 7,
+regs 3, regs_events 1, fetch 3, seq 1, chan 9, interp 2 and lawmem 4.
+
+``make mutants BLOCK=txc`` applies each row to a copy at ``NCH`` 16, ``NLAW``
+32, ``WAVE_DEPTH`` 256, ``NWAVE`` 2 and ``CLK_PER_SAMPLE`` 2 and runs the tests
+that ``TXC_MUTANT_TESTS`` in ``dv/mutants/txc_mutants.mk`` names for it in the
+simulator. A row may name several top-level tests joined by ``+`` and is
+killed when any of them fails, or ``unit-txc-chan`` for the channel unit
+testbench. The first run with the drawn tests and our first choices killed 20
+rows. ``t_txc_law_readback`` (``dv/txc/tb/npa_txc_tests_signoff.svh``), which
+writes two laws in one stream across the law boundary and reads them back,
+kills m05, m08 and m27, which break the read-ahead, the law step at the last
+element and the read of the law memory. m13 is killed by ``t_txc_regs`` and m21
+by ``t_txc_abort_play``, which are now in their rows.
+
+The last run, ``make mutants BLOCK=txc TXC_MUTANT_JOBS=2`` under ``taskset -c
+2-3``, took 2 min 49 s and gave 25 killed, 2 waived and 3 survivors, so the
+target failed. m07 replaces ``>`` by ``>=`` in a maximum and is proved
+equivalent by ``make mutant-proofs BLOCK=txc`` (eqy with its ``sby`` strategy,
+every partition proved by induction, ``formal/txc/mutants/m07.eqy``), which
+took 3 min 51 s under ``taskset -c 4-7`` on the shared machine. The row is in
+``dv/mutants/txc_proved.tsv``. m03 and m20
+cannot be killed (a third table copy whose read data go nowhere, and
+``ph_q + 2`` in place of ``ph_q - 2`` in two bits), but their equivalence checks
+split the units into about 2,400 and 1,800 partitions and did not finish, so
+both are listed in ``dv/known_issues.tsv``. A miter proved by ABC, as for the
+TFM rows, should close them.
+
+With m07 in the proved table and m03 and m20 listed, the run after the last
+merge gave 25 killed, 1 proved equivalent, 2 waived and 2 known issues, and the
+target passed (1 min 20 s with two jobs under ``taskset -c 4-7``).
+
+Two rows are waived in ``dv/mutants/txc_waivers.tsv``. m06 changes the reset
+value of a read select that every read loads before its data are used. m18
+grants the law memory's register port without a request or against the fetch,
+which the register decode never lets happen at the block's ports.
