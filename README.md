@@ -1,9 +1,9 @@
 # Neenah-PAUT
 
-Neenah-PAUT holds two blocks for the acquisition ASIC of a portable 64:128
+Neenah-PAUT holds three blocks for the acquisition ASIC of a portable 64:128
 phased-array flaw detector, each with its own top level, specification, model
-and tests. They share the clock, the reset rules, the ADC port format and the
-support library.
+and tests. They share the clock, the reset rules, the ADC port format, the
+AXI4-Lite slave and the support library.
 
 - The receive beamformer (`npa_top`) is a 64-channel phased-array beamformer
   and echo processor. One shot fires a transmit law and forms up to four
@@ -13,14 +13,21 @@ support library.
 - The TFM imaging engine (`npa_tfm_top`) fires the array one element at a time
   (full matrix capture) and forms a total-focusing image on a pixel grid, which
   leaves on an AXI4-Stream master (see TFM imaging engine below).
+- The coded transmit beamformer (`npa_txc_top`) drives every element with its
+  own arbitrary waveform, delayed to 1/16 of a clock and weighted by a focal
+  law, so chirps, Barker codes, Golay pairs and Hadamard apertures fire as
+  easily as a tone burst (see Coded transmit beamformer below).
 
 Firmware drives each block over its own AXI4-Lite slave. The reference flow is
 ASAP7 at 384 MHz, four clocks per 96 MSPS sample.
 
-The beamformer is at release 1.0. Its gate A time-of-flight target is missed
-at both CI builds and listed under Known issues, with the exact delay-and-sum
-reference's own figure beside it. The TFM engine is complete in RTL and tested
-at its top level, but it has not been laid out.
+The beamformer and the TFM engine are at release 1.0. Two targets are missed
+and listed under Known issues: the beamformer's gate A time of flight, with the
+exact delay-and-sum reference's own figure beside it, and the TFM engine's
+location figure at the default build, which the double-precision reference
+misses on the same points. The coded transmit beamformer is complete in RTL and
+tested at its top level, with coverage, proofs and mutants, but it has not been
+laid out.
 
 ## Beamformer
 
@@ -87,13 +94,15 @@ make elab
 
 `make test` runs the model's self-tests, the unit testbenches of the delay
 generator and the aperture-gain stage, every top-level test in the simulator
-and in Verilator, every scene through `build/npa_sim` with the exact
+and in Verilator (`t_throughput` in Verilator alone when both run), every scene through `build/npa_sim` with the exact
 delay-and-sum reference and its unit test, and the SciPy reference check. `make coverage`, `make formal`, `make mutants` and `make mutant-proofs`
 run the sign-off checks, `make synth` synthesizes the block, and `make pnr`
 lays out the reduced block and the units, proves the routed netlists equal to
 the RTL and runs the gate-level test. `BLOCK=beamformer` is the default of every
-make call. `.ci/run` installs what the tests need and runs all of these for both
-blocks but synthesis and layout. The tools behind each step, and their
+make call. `.ci/run` installs what the tests need and runs all of these for the
+three blocks but synthesis and layout. At the default build it takes the
+Verilator results of `make test` from the coverage runs, so the testbench is
+built and run in Verilator once. The tools behind each step, and their
 versions, are listed in `tools/README.rst`.
 
 ```
@@ -167,18 +176,90 @@ build/npa_tfm_sim --scene tfm_long_under --seed 5 --dump out/
 `make test BLOCK=tfm` runs the model's self-tests, the unit testbench of the
 delay generator, every top-level test in the simulator and in Verilator, and
 every TFM scene through `build/npa_tfm_sim` with the double-precision and SciPy
-references. `make lint`, `elab`, `coverage`, `formal`, `mutants`,
-`mutant-proofs` and `synth` take `BLOCK=tfm` too.
+references. `t_tfm_throughput` and `t_tfm_delay_extremes` run in Verilator
+only, because their full-size shots are too slow in the simulator. `make lint`,
+`elab`, `coverage`, `formal`, `mutants`, `mutant-proofs`, `synth`, `pnr`, `gls`
+and `gls-rtl` take `BLOCK=tfm` too. `make pnr BLOCK=tfm` lays out the reduced
+engine whole and five units at the default build (`syn/pnr/tfm_layouts.mk`).
+
+## Coded transmit beamformer
+
+`npa_txc_top` drives every element of the array with its own arbitrary
+waveform, usable without the other two blocks. A sequence entry names a law and
+a waveform select. The law gives each element a delay of 12.4 bits in clock
+cycles, a signed 11-bit weight and a waveform index, and the select is XORed
+into every index, so a Golay pair is one law fired by two entries. Each element
+reads its own waveform memory row by row, interpolates it at the fixed phase of
+its delay with the beamformer's 16-phase cubic table, weights, rounds and
+saturates it, and sends one DAC word per clock with a transmit enable that
+opens `EN_LEAD` cycles early and closes `EN_TAIL` cycles late. The next entry's
+law is fetched while the current shot plays.
+
+```
+ AXI4-Lite -->+--------------+ sweep, settings +-----------+<-- trig_i, strobe_i
+     irq_o <--| txc_regs     |---------------->| txc_seq   |--> trig_o
+              | seq tables,  |                 | timer,    |
+              | descriptors  |                 | shots     |
+              +--------------+                 +-----------+
+                 | law rows      | waveform rows     | fetch, fire, abort
+                 v               |                   v
+           +------------+  +-----------+      +------------------+
+           | txc_lawmem |->| txc_fetch |----->| txc_chan x NCH   |--> tx_data_o
+           | two banks  |  | select,   | next | wave RAM, cubic  |--> tx_en_o
+           +------------+  | descriptor| shot | interp, weight   |
+                           +-----------+      +------------------+
+```
+
+Features:
+
+- `NCH` elements (16 to 128), `DAC_W` of 8 to 14 bits, a waveform memory of
+  `WAVE_DEPTH` (256 to 4,096) samples per element, `NWAVE` (2 to 16)
+  descriptors shared by all elements, and a broadcast region that loads a
+  common waveform into every element at once.
+- Each element sends words -1 to L + 1 of its waveform, so a fractional delay
+  loses no tap of the cubic interpolator, with the coefficient-weight product
+  folded once per shot and four multipliers per element.
+- `NLAW` laws (32 to 256) in two banks, two sequence tables of 2 `NLAW` entries
+  with a double-buffered sweep configuration, and writes only to the bank and
+  table not in use.
+- Internal timer or external trigger, fire on the sampling strobe or without
+  alignment, single or continuous sweeps, overrun counting with the sweep
+  position kept, a held trigger while the next law loads, a strobe watchdog,
+  software abort, and shadowed settings committed at a sweep boundary after a
+  descriptor check.
+- Counters of shots, sweeps, overruns, skipped entries and clipped shots, and
+  an interrupt with causes and enables.
+
+The specification is `doc/txc_interface.rst` and the register header
+`sw/npa_txc_regs.h`. `model/txc_laws.py` turns an array geometry and a code
+(tone burst, windowed linear chirp, Barker 13, Golay pair, Hadamard rows) into
+waveforms, laws, a sequence and the register writes that firmware makes.
+
+```
+make test BLOCK=txc
+make test BLOCK=txc NCH=16 DAC_W=8 WAVE_DEPTH=256 NWAVE=2 NLAW=32 CLK_PER_SAMPLE=2
+make txc-sim BLOCK=txc
+python3 model/txc_laws.py --code golay --angles=-20:20:20 --out run.json --regs run.regs
+build/npa_txc_sim --regs run.regs --dump run/
+python3 dv/txc/scipy/npa_txc_ref.py --laws run.json --dump run/
+```
+
+`make test BLOCK=txc` runs the model's self-tests, the unit testbenches of the
+element and of the law fetch, every top-level test in the simulator and in
+Verilator (`t_txc_throughput` in Verilator only), and the sweep runs of
+`dv/tests/cases/txc_*.run` through `build/npa_txc_sim` with the
+double-precision reference. `make lint`, `elab`, `coverage`, `formal`,
+`mutants`, `mutant-proofs` and `synth` take `BLOCK=txc` too.
 
 ## Folders
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | the beamformer, `rtl/npa.f` lists it; the TFM engine in `rtl/tfm/`, `rtl/npa_tfm.f` lists it with the shared modules |
-| `model/` | transaction-level C++ models (the TFM engine's in `model/tfm/`), `laws.py` and `tfm_grid.py` |
-| `dv/` | top-level testbench, unit testbenches, scene harness, gate-level test, mutants, test inputs |
+| `rtl/` | the beamformer, `rtl/npa.f` lists it; the TFM engine in `rtl/tfm/` and the transmit beamformer in `rtl/txc/`, which `rtl/npa_tfm.f` and `rtl/npa_txc.f` list with the shared modules of `rtl/lib/` |
+| `model/` | transaction-level C++ models (the TFM engine's in `model/tfm/`, the transmit beamformer's in `model/txc/`), `laws.py`, `tfm_grid.py` and `txc_laws.py` |
+| `dv/` | top-level testbenches, unit testbenches, scene and sweep harnesses, gate-level tests, mutants, test inputs (the TFM engine's in `dv/tfm/`, the transmit beamformer's in `dv/txc/`) |
 | `formal/` | proofs and the equivalence miters of the mutants |
-| `doc/` | specification, microarchitecture, design review, test plan, layout, and the same for the TFM engine (`tfm_*.rst`) |
+| `doc/` | specification, microarchitecture, design review, test plan, layout, and the same for the TFM engine (`tfm_*.rst`) and the transmit beamformer (`txc_*.rst`) |
 | `syn/` | constraints, macro models and the layout configuration |
 | `sw/` | register headers |
 | `util/` | generators of the interpolator, Hilbert and reciprocal tables |
@@ -208,10 +289,10 @@ NLAW 256) unless the row says otherwise.
 | Formal proofs (FIFO order, register port, streams, shot timing, record framing through the echo processing, gate descriptor queue) | proved or bounded, stated depth | 6 full proofs, 7 bounded at depths 28 to 128, 8 reach tasks | `make formal` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 20 killed, 10 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +78.8 ps by the synthesis layout estimate (built for 97% of the period), 810,263 cells, 159,748 flops, 538 macros | `make synth` |
-| Delay RAM macros at DLY_DEPTH 512 | no delay RAM in flops | 128 macros, two per lane, +85.5 ps (measured before the filter products were split) | `make synth DLY_DEPTH=512` |
-| Layout of the reduced block (NCH 16, NBEAM 1, DLY_DEPTH 256, NLAW 32), `npa_post` (NBEAM 4), `npa_dgen` (NCH 64, NBEAM 4) and `npa_sum` (NCH 64) at 2,600 ps | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, no DRC violation, setup and hold met at WC and BC in all four; worst +168.8 ps setup (`npa_dgen`), +13.8 ps hold (`npa_sum`, BC); `npa_post` +190.7 ps | `make pnr` |
-| Routed netlists equal to their RTL | proved | `npa_post`, `npa_dgen` and `npa_sum` proved with every x required to agree; the reduced block on this RTL not proved (stopped after 1,560 s without an answer) | `make pnr` (pnr-equiv) |
-| Synthesized netlist of the default build, from X through reset and one shot | passes, control outputs known | passed before the filter products were split, not run since; the same test on the RTL passes (32,477 cycles) | `make gls`, `make gls-rtl` |
+| Delay RAM macros at DLY_DEPTH 512 | no delay RAM in flops | 128 macros, two per lane, +51.6 ps by the estimate, 801,309 cells, 410 macros | `make synth DLY_DEPTH=512` |
+| Layout of the reduced block (NCH 16, NBEAM 1, DLY_DEPTH 256, NLAW 32), `npa_post` (NBEAM 4), `npa_dgen` (NCH 64, NBEAM 4) and `npa_sum` (NCH 64) at 2,600 ps | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, no DRC violation, setup and hold met at WC and BC in all four on this RTL; reduced block +175.5 ps setup, +14.5 ps hold (BC); worst of the units +168.8 ps setup (`npa_dgen`), +13.8 ps hold (`npa_sum`, BC) | `make pnr` |
+| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | `npa_post`, `npa_dgen` and `npa_sum` proved; the reduced block's routed netlist proved equal register by register to its synthesized netlist (104 s), whose proof against the RTL gave no answer within 3,600 s | `make pnr-equiv`, `make pnr-equiv-synth-top` |
+| Synthesized netlist of the default build, from X through reset and one shot | passes, control outputs known | passes on this RTL, 810,263 cells and 538 macros, 32,477 cycles, every control output known from the end of reset | `make gls` |
 
 ### TFM engine
 
@@ -221,10 +302,10 @@ CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Image error against a double-precision TFM of the same algorithm, worst of 8 scenes | 66 dB below full scale RMS | 91.7 dB; 93.0 dB in the corner | `make test BLOCK=tfm` (tfm-scene-test) |
-| Image error against a double-precision TFM with `scipy.signal.hilbert` | none stated, for information | 76.4 dB worst | `make test BLOCK=tfm` (tfm-scene-test) |
-| Location: the largest pixel within two pixels of a point reflector is the one nearest to it, 66 point reflectors in 8 scenes, 48 of them from 5 to 60 mm under and beside the array at 5,900 and 3,240 m/s | 95% of point reflectors | 65 of 66 (98.5%); 18 of 18 in the corner | `make test BLOCK=tfm` (tfm-scene-test) |
-| Image stream against the C++ model, every beat of every frame | bit for bit | equal in every test and scene at both builds | `make test BLOCK=tfm` |
+| Image error against a double-precision TFM of the same algorithm, worst of 8 scenes | 66 dB below full scale RMS | 91.7 dB; 93.1 dB in the corner | `make test BLOCK=tfm` (tfm-scene-test) |
+| Image error against a double-precision TFM with `scipy.signal.hilbert` | none stated, for information | 75.1 dB worst; 75.3 dB in the corner | `make test BLOCK=tfm` (tfm-scene-test) |
+| Location: the largest pixel within two pixels of a point reflector is the one nearest to it on every frame, 66 point reflectors in 8 scenes placed at seeded offsets of up to 0.45 pixel from a pixel centre in both axes, 48 of them from 5 to 60 mm under and beside the array at 5,900 and 3,240 m/s | 95% of point reflectors | 58 of 66 (87.9%), missed; the double-precision reference misses the same 8; 18 of 18 in the corner | `make test BLOCK=tfm` (tfm-scene-test) |
+| Image stream, `fire_o`, `trig_o` and `irq_o` against the C++ model every cycle, and every register read | bit for bit | equal in every test and scene at both builds, but for the outputs and status while the output FIFO is within 8 beats of full (see Known issues) | `make test BLOCK=tfm` |
 | Read position of every pair against double-precision geometry | within 1/32 + 1/128 = 0.0391 sample | 0.0322 sample worst, 637,056 pairs at the default build, 566,656 on small grids | `make test BLOCK=tfm` (unit-tfm-dgen) |
 | Frame of 64 transmits, 256 x 256 grid, M = 2, L = 2,048, S = 0 | 64 x (8,192 + 65,536 + 1,024) = 4,784,128 cycles | 4,734,976 cycles (73,984 a shot); frames of 1 and 3 transmits take 73,951 and 221,919 cycles | `make test BLOCK=tfm` (t_tfm_throughput) |
 | Shots at the shortest shot period, narrow grid (NX < M(NCH - 1) + 1) and 256 x 256 | no trigger lost | none lost; shots of 944 and 66,084 cycles against T_SHOT_MIN of 947 and 66,086 | `make test BLOCK=tfm` (t_tfm_period_narrow, t_tfm_period_wide) |
@@ -232,10 +313,33 @@ CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096.
 | Line and branch coverage of `rtl/npa_tfm.f` | 90% | 99.1% lines, 99.2% branches, 17 of 18 cover points | `make coverage BLOCK=tfm` |
 | Formal proofs (image memory schedule, register slave, output framing) | proved or bounded, stated depth | 10 of 10: 5 full proofs, 5 reach tasks | `make formal BLOCK=tfm` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=tfm`, `make mutant-proofs BLOCK=tfm` |
-| Synthesis at 384 MHz, slow corner | no negative slack | +92.5 ps by the synthesis layout estimate (built for 97% of the period), 777,121 cells, 181,806 flops, 192 macros | `make synth BLOCK=tfm` |
+| Synthesis at 384 MHz, slow corner | no negative slack | +99.0 ps by the synthesis layout estimate (built for 97% of the period), 780,885 cells, 184,238 flops, 192 macros; worst unbuffered -54.2 ps (capture lane DC update) | `make synth BLOCK=tfm` |
+| Layout of the reduced engine (NCH 16, CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096) and of `npa_tfm_dgen`, `npa_tfm_sum`, `npa_tfm_capture_lane`, `npa_tfm_accum` and `npa_tfm_out` at the default build, at 2,600 ps | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all six at the first attempt; worst setup +96.4 ps (`npa_tfm_accum`, WC), worst hold +8.9 ps (reduced engine, BC) | `make pnr-check BLOCK=tfm` |
+| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | the five units proved (20 to 789 s); the reduced engine not proved (listed in Known issues) | `make pnr-equiv BLOCK=tfm` |
+| Synthesized reduced engine from X, one frame of two transmits with output backpressure, beats against the C++ model | passes, control outputs known | passes, 4,282 cycles, 16 beats, every control output known; the same on the RTL | `make gls BLOCK=tfm`, `make gls-rtl BLOCK=tfm` |
+
+### Coded transmit beamformer
+
+Default build (NCH 64, DAC_W 12, WAVE_DEPTH 1024, NWAVE 8, NLAW 256,
+CLK_PER_SAMPLE 4) unless the row says otherwise. The corner is NCH 16, DAC_W 8,
+WAVE_DEPTH 256, NWAVE 2, NLAW 32, CLK_PER_SAMPLE 2.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Every element's word and enable in every cycle, `trig_o`, `irq_o` and every register read against the C++ model | bit for bit | equal in all 40 top-level tests at both builds | `make test BLOCK=txc` |
+| Output error against a double-precision model of the same algorithm, worst element of 10 sweeps (tone burst, chirp, Barker 13, Golay pair, Hadamard rows at 5,900 and 3,240 m/s) | 66 dB below full scale RMS at DAC_W 12 | 76.4 dB; 51.9 dB in the corner at DAC_W 8, where no target is set | `make test BLOCK=txc` (txc-sweep-test) |
+| Delay of every element against its programmed delay, SciPy correlation 32 times upsampled | within 1/32 + 1/128 = 0.039 cycle | 0.0050 cycle worst; 0.056 cycle in the corner, missed (see Known issues) | `make test BLOCK=txc` (txc-sweep-test) |
+| Focal peak of every law against its focal time | within 1/16 cycle | 0.0035 cycle worst; 0.011 cycle in the corner | `make test BLOCK=txc` (txc-sweep-test) |
+| Sweep of 282 entries over 141 laws in both banks, a Golay pair per angle, 1,024-sample waveforms, delays up to 2,048 cycles | no shot skipped or late at the shortest shot period | 282 shots at 3,091 cycles, none skipped, late or overrun | `make test BLOCK=txc` (t_txc_throughput) |
+| Every enable low and every word zero after an abort's action | within two cycles | proved at DAC_W 8 and WAVE_DEPTH 256; aborts in setup, strobe wait and play equal to the model | `make formal BLOCK=txc` (npa_txc_chan-dac8), `make test BLOCK=txc` (t_txc_abort_*) |
+| Line and branch coverage of `rtl/npa_txc.f` at NCH 16, NLAW 32, WAVE_DEPTH 256, NWAVE 2, CLK_PER_SAMPLE 2 | 90% | 99.4% lines, 98.9% branches, 21 of 21 test-plan cover points, 8 of 9 RTL cover properties | `make coverage BLOCK=txc` |
+| Formal proofs (sweep order, every entry used once, every trigger accepted once, counted or held, abort bound) | proved or bounded, stated depth | 4 of 4: 2 full proofs, 2 reach tasks at depths 30 and 24 | `make formal BLOCK=txc` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 1 proved equivalent, 2 waived, 2 neither killed nor proved (see Known issues) | `make mutants BLOCK=txc`, `make mutant-proofs BLOCK=txc` |
+| Synthesis at 384 MHz, slow corner | no negative slack | +84.8 ps by the synthesis layout estimate (built for 97% of the period), 281,240 cells, 42,450 flops, 96 macros; worst unbuffered -227.7 ps in the element interpolators | `make synth BLOCK=txc` |
 
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst`, `doc/formal.rst`,
-`doc/harness.rst` and `doc/tfm_harness.rst` hold the details.
+`doc/harness.rst`, `doc/tfm_harness.rst` and `doc/txc_harness.rst` hold the
+details.
 
 ## Known issues
 
@@ -280,28 +384,24 @@ hang.
   with NBEAM 8 and CLK_PER_SAMPLE 8) run lint and the top-level suite, the last
   in the simulator only, because its Verilator build and run take about
   24 minutes. Their scenes and unit testbenches are not run. NLAW 32 with
-  NBEAM 8 passes the whole top-level suite in the simulator (48 of 48,
-  `make tb-test NLAW=32 NBEAM=8 CLK_PER_SAMPLE=8 TB_SIMS=sim`); CI does not
-  build it and Verilator was not run there.
+  NBEAM 8 passes the whole top-level suite in both the simulator and Verilator
+  (48 of 48 each, `make tb-test NLAW=32 NBEAM=8 CLK_PER_SAMPLE=8` with
+  `TB_SIMS=sim` and `TB_SIMS=verilator`, the Verilator build taking
+  91 minutes); CI does not build it.
 - Synthesis builds the whole block for 97% of the period, because with the
   aim at the full period its verdict swung between +15 ps and -120 ps across
   small RTL changes. The latest paths are adder-tree levels of the FIR. Before
   buffering, synthesis reports up to -350 ps on the output FIFO's tag register
   that fans out to 64 macros and -269 ps on the law memory address, and -137
   and -117 ps inside the FIR and Hilbert adder trees. Layout buffers those
-  nets. The DLY_DEPTH 512 figures date from before the filter products were
-  split.
-- The routed netlist of the reduced block is not proved equal to this RTL: the
-  proof was stopped after 1,560 s without an answer. That layout also predates
-  the move of the channel DC and gain stage into the shared `npa_chan_trim`
-  (same logic, other register names). The netlist of the
-  previous release was proved with an x of the RTL taken as a value left open
-  (`PNR_X_OPEN`), because the proof with every x required to agree gave no
-  answer in 2,400 s. The units' routed netlists are proved with every x
-  required to agree, and no array read of the RTL can pass the end of its
-  array at any CI build.
-- `make gls` last ran before the FIR and Hilbert products were split. The same
-  test passes on the current RTL (`make gls-rtl`).
+  nets. At DLY_DEPTH 512 the estimate is +51.6 ps and the worst unbuffered
+  path -333.2 ps.
+- The routed netlist of the reduced block is proved equal, register by
+  register, to its synthesized netlist (104 s), but the proof of that netlist
+  against the RTL with every x required to agree gave no answer within its
+  3,600 s budget (7.1 GB), and it has not been split by hierarchy. No layout
+  takes an x of the RTL as a value left open any more (`PNR_X_OPEN` is empty).
+  The units' routed netlists are proved with every x required to agree.
 - The output FIFO uses 64 register-file macros. The one-port macro with a
   staging buffer that the plan allows was not built. The RAM wrapper does not
   use fakeregfile_128x64, whose pins the router cannot reach cleanly, so RAMs
@@ -325,7 +425,7 @@ hang.
   descriptor queue is proved for records of up to 16 samples and at the
   result buffers, not at the gate stream.
 
-### Both blocks
+### Beamformer and TFM engine
 
 - The DC stage that both blocks share reads its estimate before the previous
   strobe has updated it when a strobe comes one cycle after the last (possible
@@ -336,35 +436,36 @@ hang.
 
 ### TFM engine
 
-- The engine has not been placed and routed, so it has no layout figures, no
-  routed netlist proved equal to its RTL and no gate-level test. Synthesis of
-  the whole engine meets the clock by its layout estimate.
-- Before buffering, synthesis reports -341 ps on the receive-weight product of
-  the sum lanes and -279 ps from the sequencer's abort flop into the clock
-  enables of the 48 image memory macros. Layout is expected to buffer them and
-  has not been run.
-- The cover point `clear_meets_event_c` (a clearing write to ERR in the cycle
-  of an event of the same bit) is not reached by any test. The outcome is
-  specified and asserted. Six line and branch points are not reached either,
-  each listed in `doc/coverage.rst`, and the coverage run leaves out
-  `t_tfm_throughput`, whose full-size shots are too slow with the counters on.
-- The C++ model does not see triggers. It takes a fire that comes within
-  T_SETUP + CLK_PER_SAMPLE cycles of a disarm between frames as a frame
-  triggered before the disarm, and it applies a commit written during a frame
-  at the end of the last capture rather than at the frame's last beat, so no
-  test changes trims or Hilbert coefficients during a frame. Status, error and
-  counter registers are compared at quiet points only, and `CNT_OVERRUN` only
-  in `t_tfm_overrun`.
-- Extreme delay settings (S = 65535, the most negative T0, a deep grid) are
-  tested in the delay generator's unit testbench only, not at the top level.
-- The scene harness measures location on the first frame of each scene, with
-  every point reflector 0.15 pixel from a pixel centre. A point midway between
-  two pixels has no nearest pixel. The output shifts of the scenes (2 to 6
-  bits) hide most of the rounding inside the sum from the image error figure.
-  The harness uses the internal timer only, and the top-level tests cover the
-  external trigger, abort, the watchdog and the counters.
-- `t_tfm_throughput` runs in Verilator only, because the simulator is too slow
-  for full-size shots.
+- The location target is missed at the default build after two attempts: 58
+  of 66 point reflectors (87.9%) peak at their nearest pixel on every frame,
+  with each reflector placed at a seeded random offset of up to 0.45 pixel
+  from a pixel centre. The double-precision reference misses the same eight.
+  Two (l3, s4) fall where the F-number admits a different set of elements to
+  neighbouring pixels, so the image steps between them. Six (s8, s12, u3, u8,
+  u12, u4) lie beside the array or under its edge, where the peak is tilted and
+  a neighbour of a point near a pixel corner comes out larger. An open aperture
+  (55 of 66) and square pixels (57 of 66) were tried and not kept. A soft
+  aperture edge would remove the first kind. The corner build places 18 of 18.
+  `doc/tfm_harness.rst` lists each miss.
+- The routed netlist of the reduced engine is not proved equal to its RTL. Its
+  layout finished after the units' proofs, and its proof was not run in time.
+- The specification does not give the cycle in which the output FIFO's credit
+  gate pauses pixel issue. While the FIFO is within 8 beats of full, the
+  testbench stops comparing outputs, status and counters with the model until
+  the engine is idle and disarmed, and checks the fire width, one firing
+  element and `trig_o` on their own. This affects `t_tfm_stall_last`,
+  `t_tfm_abort_full` and the stall windows of `t_tfm_backpressure`.
+- Six line and branch points are not reached, each listed in
+  `doc/coverage.rst`, and the coverage run leaves out `t_tfm_throughput`, whose
+  full-size shots are too slow with the counters on.
+- The output shifts of the scenes (2 to 6 bits) hide most of the rounding
+  inside the sum from the image error figure. The harness uses the internal
+  timer only, and the top-level tests cover the external trigger, abort, the
+  watchdog and the counters.
+- `t_tfm_throughput` and `t_tfm_delay_extremes` run in Verilator only, because
+  the simulator is too slow for their full-size shots. At the corner build the
+  first frame of `t_tfm_delay_extremes` (S = 65,535) cannot reach the capture
+  window, so it checks an all-zero image; its second frame lights pixels.
 - Mutants m18 and m28 are waived (`dv/mutants/tfm_waivers.tsv`). The output
   unit's proofs shrink the FIFO to two beats and replace the square root with a
   two-stage stand-in, and two of their properties (no READY that depends on a
@@ -372,4 +473,35 @@ hang.
   proofs.
 - The delay banks (about 15,700 flops at NCH 64) and the 63-sample Hilbert delay
   lines of the capture lanes (about 64,000 flops) hold about 80,000 of the
-  engine's 181,806 flops.
+  engine's 184,238 flops. Splitting the receive-weight product added 38 flops
+  per lane, more than the two weight copies it let us drop.
+
+### Coded transmit beamformer
+
+- The block has not been placed and routed, so it has no layout figures, no
+  routed netlist proved equal to its RTL and no gate-level test. Synthesis of
+  the default build meets the clock by its layout estimate, with -227.7 ps
+  unbuffered in the element interpolators. `NCH` 128 was not synthesized.
+- One flop each drives the output blank, the fire and the element abort into
+  every element, and the waveform write request reaches every element's macro
+  from the register decode, so these nets have thousands of loads at `NCH`
+  128. The sequencer's span maximum chains three 14-bit comparisons in one
+  stage. Synthesis of the default build meets the clock with them, and no
+  layout has checked them (design review TX7 and TX8).
+- The delay target is missed in the corner build: 0.056 cycle against 0.039.
+  The elements that miss carry Hamming weights of 83 and 124, so their 8-bit
+  words span only 10 to 14 codes, and the rounding of each word moves the
+  correlation peak. The same runs at DAC_W 12 reach 0.0065 cycle. The sweep
+  runs use Hamming rather than Hann weights, whose edge weights round to 2 and
+  gave 0.033 cycle even at DAC_W 12. No run uses a plane-wave law, because the
+  focus check needs a focal point.
+- At the default build one 1,024-sample waveform fills an element's memory, so
+  the two descriptors of the throughput test's Golay pair point at the same
+  samples. The sweep keeps the entries, selects and timing of a Golay pair,
+  and the sweep harness runs real Golay pairs of shorter codes.
+- Mutants m03 and m20 (`dv/mutants/txc_mutants.tsv`) are neither killed nor
+  proved: both are equivalent by reading, and their equivalence proofs did not
+  finish (about 2,400 and 1,800 partitions). m06 and m18 are waived
+  (`dv/mutants/txc_waivers.tsv`).
+- The cover property `wave_write_waits_c` is not reached and may not be
+  reachable from the ports.
