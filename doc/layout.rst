@@ -399,15 +399,17 @@ sum           EQUIVALENT (exit 0)    285 s       2.9 GB
 capture_lane  EQUIVALENT (exit 0)    303 s       0.6 GB
 accum         EQUIVALENT (exit 0)    20 s        0.4 GB
 out           EQUIVALENT (exit 0)    53 s        0.5 GB
+top           EQUIVALENT (exit 0)    2,484 s     7.8 GB
 ============  =====================  ==========  =======
 
 The macros of ``capture_lane``, ``accum`` and ``out`` are compared at their
 pins.
 
-The routed netlist of the reduced engine (``top``) has not been proved equal
-to its RTL. Its layout finished after the unit proofs, and its proof through
-``sync_true.v`` was not run. This is a listed open check
-(``dv/known_issues.tsv``). The worst hold slack of ``top`` at BC (+8.9 ps)
+For the reduced engine (``top``) the table gives the proof of ``sync_true.v``,
+the routed netlist with its two reset-synchronizer flip-flops storing their
+true value, against the RTL. The routed netlist itself is then proved equal to
+that copy register by register (EQUIVALENT, 126 s, 1.8 GB), so the routed
+netlist of every TFM layout is proved equal to its RTL. The worst hold slack of ``top`` at BC (+8.9 ps)
 ends at a data pin of an A-scan bank macro.
 
 Gate-level test of the TFM engine

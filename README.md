@@ -315,7 +315,7 @@ CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096.
 | Mutants killed or proved equivalent | 30, at most 2 waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=tfm`, `make mutant-proofs BLOCK=tfm` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +99.0 ps by the synthesis layout estimate (built for 97% of the period), 780,885 cells, 184,238 flops, 192 macros; worst unbuffered -54.2 ps (capture lane DC update) | `make synth BLOCK=tfm` |
 | Layout of the reduced engine (NCH 16, CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096) and of `npa_tfm_dgen`, `npa_tfm_sum`, `npa_tfm_capture_lane`, `npa_tfm_accum` and `npa_tfm_out` at the default build, at 2,600 ps | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all six at the first attempt; worst setup +96.4 ps (`npa_tfm_accum`, WC), worst hold +8.9 ps (reduced engine, BC) | `make pnr-check BLOCK=tfm` |
-| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | the five units proved (20 to 789 s); the reduced engine not proved (listed in Known issues) | `make pnr-equiv BLOCK=tfm` |
+| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | all six proved: the five units in 20 to 789 s, the reduced engine in 2,484 s through its copy with true synchronizer flip-flops, which is proved equal to the routed netlist register by register in 126 s | `make pnr-equiv BLOCK=tfm` |
 | Synthesized reduced engine from X, one frame of two transmits with output backpressure, beats against the C++ model | passes, control outputs known | passes, 4,282 cycles, 16 beats, every control output known; the same on the RTL | `make gls BLOCK=tfm`, `make gls-rtl BLOCK=tfm` |
 
 ### Coded transmit beamformer
@@ -447,8 +447,6 @@ hang.
   (55 of 66) and square pixels (57 of 66) were tried and not kept. A soft
   aperture edge would remove the first kind. The corner build places 18 of 18.
   `doc/tfm_harness.rst` lists each miss.
-- The routed netlist of the reduced engine is not proved equal to its RTL. Its
-  layout finished after the units' proofs, and its proof was not run in time.
 - The specification does not give the cycle in which the output FIFO's credit
   gate pauses pixel issue. While the FIFO is within 8 beats of full, the
   testbench stops comparing outputs, status and counters with the model until
