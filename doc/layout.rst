@@ -409,7 +409,10 @@ For the reduced engine (``top``) the table gives the proof of ``sync_true.v``,
 the routed netlist with its two reset-synchronizer flip-flops storing their
 true value, against the RTL. The routed netlist itself is then proved equal to
 that copy register by register (EQUIVALENT, 126 s, 1.8 GB), so the routed
-netlist of every TFM layout is proved equal to its RTL. The worst hold slack of ``top`` at BC (+8.9 ps)
+netlist of every TFM layout is proved equal to its RTL. This run took the copy from
+the routed netlist. The rules now take it from the synthesized netlist, as for
+the beamformer's reduced block, and the TFM engine's proof has not been run
+that way. The worst hold slack of ``top`` at BC (+8.9 ps)
 ends at a data pin of an A-scan bank macro.
 
 Gate-level test of the TFM engine
