@@ -17,6 +17,12 @@ PNR_SYNTH_CELLS = python3 -c 'import json, re, sys; record = json.load(open(sys.
   count = re.match(r"(\d+) cells,", record["native"]) if record["end"] == "pass" else None; \
   print(count[1]) if count else sys.exit(f"{sys.argv[1]}: no passed run with a cell count")' $(1)
 
+# $(call PNR_SYNTH_KEEP,modules)
+# Options of PNR_SYNTH that keep the named modules as modules of their own,
+# with the names, ports and directions of the RTL and no logic moved over their
+# borders. Each can then be proved alone against its RTL module.
+PNR_SYNTH_KEEP = $(addprefix --keep ,$(1)) --keep-ports
+
 # PLACE AND ROUTE
 # The router runs the stock OpenROAD-flow-scripts in place of openroad. Our own
 # make variables stay out of the flow's make.
@@ -30,6 +36,10 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES \
 
 # EQUIVALENCE
 # $(call PNR_REFERENCE,top,file list,reference,options)
+# $(call PNR_BLACKBOX,modules) gives the options that leave the named modules
+# in the reference as black boxes, whose ports go to the reference's .boxes.
+PNR_BLACKBOX = $(addprefix --blackbox ,$(1))
+
 PNR_REFERENCE = gatesyn ref --top $(1) -f $(2) $(4) \
   $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
   --findings $(3).findings -o $(3)
@@ -42,10 +52,13 @@ PNR_REFERENCE = gatesyn ref --top $(1) -f $(2) $(4) \
 # must agree in every value (golden_x: free). Where the RTL leaves a value open
 # (a case without a matching item, a read past the end of an array), synthesis
 # may build it as any value, and a nonempty seventh argument lets the job take
-# that x as any value that serves (golden_x: dont_care).
+# that x as any value that serves (golden_x: dont_care). With no stages
+# (fifth argument empty) the job has no hints: the stages of a synthesis with
+# the hierarchy kept are those of the whole design, which a job on one module
+# can't read.
 PNR_EQUIV = rm -rf $(1)/in && mkdir -p $(1)/in \
   && cp $(3) $(1)/in/ref.v && cp $(3).boxes $(1)/in/ref.v.boxes \
-  && cp $(4) $(1)/in/net.v && cp -r $(5) $(1)/in/stages \
+  && cp $(4) $(1)/in/net.v $(if $(strip $(5)),&& cp -r $(5) $(1)/in/stages) \
   && printf '%s\n' \
     "input_paths:" \
     "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -59,7 +72,7 @@ PNR_EQUIV = rm -rf $(1)/in && mkdir -p $(1)/in \
     "clock: ['clk_i']" \
     "reset: {rst_ni: 0}" \
     "reset_cycles: 3" \
-    "hints: ['in/stages']" \
+    $(if $(strip $(5)),"hints: ['in/stages']") \
     "report_json: 'report.json'" \
     "log_file: 'eqcheck.log'" \
     "budget_wall_s: $(6)" \
