@@ -104,6 +104,32 @@ PNR_EQUIV_PAIRED = rm -rf $(1)/in && mkdir -p $(1)/in \
     > $(1)/job.yaml \
   && cd $(1) && eqcheck --config job.yaml
 
+# $(call PNR_EQUIV_FREE,folder,top,golden netlist,netlist,time limit in s,memory limit in GB)
+# Two netlists of one RTL whose registers do not pair one to one, such as a
+# flat synthesis and one with the hierarchy kept: from the reset of PNR_EQUIV
+# on, every power-up state of the netlist must act as some power-up state of
+# the golden netlist, at every output and macro pin.
+PNR_EQUIV_FREE = rm -rf $(1)/in && mkdir -p $(1)/in \
+  && cp $(3) $(1)/in/golden.v && cp $(4) $(1)/in/net.v \
+  && printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/golden.v']" \
+    "  - ['in/net.v']" \
+    "verilog_design1_top: '$(2)'" \
+    "verilog_design2_top: '$(2)'" \
+    "liberty_files: [$(PNR_EQUIV_LIBS)]" \
+    "mode: replace" \
+    "clock: ['clk_i']" \
+    "reset: {rst_ni: 0}" \
+    "reset_cycles: 3" \
+    "report_json: 'report.json'" \
+    "log_file: 'eqcheck.log'" \
+    "budget_wall_s: $(5)" \
+    "budget_rss_gb: $(6)" \
+    "threads: $(NPROC)" \
+    > $(1)/job.yaml \
+  && cd $(1) && eqcheck --config job.yaml
+
 # The Liberty files as one YAML list. The comma goes through a variable
 # because a bare one would split the arguments of subst.
 PNR_COMMA := ,
