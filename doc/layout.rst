@@ -17,16 +17,17 @@ Running
 gate-level test, and prints one table per layout. It is not part of the
 per-landing CI. The steps can be run alone.
 
-===================  ==========================================================
-Target               Step
-===================  ==========================================================
-``pnr-synth``        synthesis of each layout, with the inner stages kept
-``pnr-layout``       place and route of each layout to GDS
-``pnr-check``        ``syn/pnr/check_layout.py`` on the reports of each layout
-``pnr-equiv``        equivalence of each routed netlist with its RTL
-``gls``              gate-level test of the default build
-``gls-rtl``          the same test on the RTL
-===================  ==========================================================
+========================  =====================================================
+Target                    Step
+========================  =====================================================
+``pnr-synth``             synthesis of each layout, with the inner stages kept
+``pnr-layout``            place and route of each layout to GDS
+``pnr-check``             ``syn/pnr/check_layout.py`` on the reports of each layout
+``pnr-equiv``             equivalence of each routed netlist with its RTL
+``pnr-equiv-hier-top``    the proof of the reduced block split by hierarchy
+``gls``                   gate-level test of the default build
+``gls-rtl``               the same test on the RTL
+========================  =====================================================
 
 ``PNR_LAYOUTS`` picks layouts by name (``make pnr-check PNR_LAYOUTS=top``).
 Results go to ``build/<config>/layout/<name>/`` and ``build/<config>/gls/``.
@@ -159,6 +160,42 @@ holds for the routed netlist too. The units take their clears from ``rst_ni``
 and are proved in one step. The results of each step stay in ``equiv/`` (and
 ``equiv/paired/`` for the second step of ``top``) below the layout's folder.
 
+Proof by hierarchy
+~~~~~~~~~~~~~~~~~~
+
+The first step of ``top`` gives no answer within its budget (see the results),
+so we split it by hierarchy. ``make pnr-equiv-hier-top`` runs, in
+``equiv-hier/`` below the layout's folder:
+
+- a second synthesis of the reduced block (``synth-hier/``) with the same
+  cells, libraries, rules and constraints, in which the eight units listed in
+  ``PNR_UNITS_top`` stay modules with the names, ports and directions of their
+  RTL and no logic crosses their borders. The modules below a unit are
+  flattened into it, and the reset synchronizer into the top.
+- ``syn/pnr/split_modules.py``, which writes each module to a file of its own;
+  the two synchronizer flip-flops of the top are rewritten as in
+  ``sync_true.v``.
+- each unit against its RTL module at the parameters the top passes on
+  (``PNR_UNIT_PARAMS_*``), with every x required to agree and the RAM macros
+  compared at their pins, and the top's own glue against the top's RTL with
+  the eight units as black boxes, compared at their pins. The stages of this
+  synthesis are those of the whole design and a check of one module can't
+  read them, so these checks have no hints, except that ``npa_chan`` takes
+  the stages of a synthesis of ``npa_chan`` alone (``PNR_UNIT_HINTS_top``).
+  The check believes nothing in its hints, so they need not come from the
+  netlist that is proved.
+- the flat ``sync_true.v`` that was laid out against the netlist with the units
+  kept, from the same reset, every power-up state of the first acting as some
+  power-up state of the second. The registers do not pair one to one: the flat
+  synthesis removes and merges registers over the borders of the units, which
+  the other cannot.
+
+Each unit takes its clear from the synchronizer, which is held low from
+power-up for at least the three cycles of ``rst_ni`` that every check
+assumes, and all units run on ``clk_i``. So if each step holds, the routed
+netlist acts as the RTL: routed netlist, ``sync_true.v``, netlist with the
+units kept, RTL unit by unit.
+
 Results
 -------
 
@@ -237,8 +274,58 @@ Equivalence results:
   the search had 1,544 s of CPU time in that hour, and the check reports that
   time ran short while it read the synthesis stages, so the search went on
   without them. The netlist of the previous release was proved with the x
-  taken as open in about 12 minutes. The proof has not been split by
-  hierarchy.
+  taken as open in about 12 minutes.
+- Split by hierarchy (``make pnr-equiv-hier-top``), seven of the eight units
+  of the netlist with the units kept and the top's glue are proved equal to
+  their RTL, but ``npa_chan`` is not, and the flat netlist that was laid out
+  is not proved equal to that netlist. The routed netlist of ``top`` is still
+  not proved equal to its RTL, a listed open check. The checks below ran on
+  cores shared with another job, on 2 threads each, or 4 where the table says
+  so.
+
+======================================================  =========  =========  =======  ======
+Check                                                   Registers  Verdict    Wall     Memory
+======================================================  =========  =========  =======  ======
+synthesis with the units kept (4 threads)               53,858     written    51 s     1.8 GB
+``npa_regs`` against its RTL (80 macros at their pins)  6,925      equal      22 s     0.6 GB
+``npa_seq``                                             1,871      equal      3 s      0.2 GB
+``npa_tx``                                              655        equal      2 s      0.1 GB
+``npa_chan``, no hints (32 macros)                      4,354      no answer  1,795 s  2.0 GB
+``npa_chan``, stages of ``npa_chan`` alone as hints     4,354      no answer  1,792 s  1.2 GB
+``npa_dgen``                                            5,939      equal      182 s    0.6 GB
+``npa_sum``                                             6,188      equal      100 s    0.7 GB
+``npa_post`` (64 macros)                                22,743     equal      337 s    1.4 GB
+``npa_gate`` (8 macros)                                 5,181      equal      23 s     0.3 GB
+top's glue, the units as black boxes                    2          equal      1 s      0.1 GB
+flat ``sync_true.v``, register by register              52,259     no answer  535 s    1.6 GB
+flat ``sync_true.v``, registers free (4 threads)        52,259     no answer  1,249 s  2.6 GB
+======================================================  =========  =========  =======  ======
+
+- The last two rows check the flat ``sync_true.v`` against the netlist with
+  the units kept. The unit rows and the last one ran from ``make
+  pnr-equiv-hier-top`` (1,200 s and 2,400 s budgets). The two ``npa_chan``
+  rows and the register-by-register row ran by hand with the jobs of the same
+  macros (1,800 s, 1,800 s and 900 s budgets); the first ``npa_chan`` job
+  named the whole design's stages as hints, which it could not read, and the
+  second took the stages of a synthesis of ``npa_chan`` alone run by hand
+  with the options of the target's.
+- Every unit check requires every x of the RTL to agree; "equal" is an exit
+  with a proof. ``npa_chan`` gives no answer: when the budget ran out, 1,228
+  compare points were open without hints and 320 with them, the latter the
+  upper 20 bits of each lane's gain trim product (``u_trim.trim_q``, 33
+  bits). The low 13 bits of each product have no partner among the netlist's
+  registers. ``npa_chan`` is therefore not proved at these
+  parameters. Split further, its lanes would be kept as modules too, in a
+  synthesis on which the other checks would have to run again.
+- Register by register, 1,867 registers have no partner: the flat synthesis
+  removed or merged registers over the units' borders (such as
+  ``u_seq.fire_q`` and registers of ``u_gate`` and ``u_post``), and keeps some
+  that the other does not. With the registers free, the search for a relation
+  between them used its share of a 2,400 s budget and found none.
+- Closing the chain needs ``npa_chan`` proved and a netlist laid out from the
+  synthesis with the units kept, whose registers the layout keeps, so that the
+  routed netlist pairs with it register by register. That layout takes over
+  an hour and was not run.
 - ``make gls`` passes on the synthesized netlist of the current RTL (810,263
   cells, 538 macros) after 32,477 cycles, the count that ``make gls-rtl``
   gives on the RTL. Every control output, both stream ``tlast`` outputs
