@@ -184,8 +184,8 @@ so we split it by hierarchy. ``make pnr-equiv-hier-top`` runs, in
   the stages of a synthesis of ``npa_chan`` alone (``PNR_UNIT_HINTS_top``).
   The check believes nothing in its hints, so they need not come from the
   netlist that is proved.
-- the flat ``sync_true.v`` that was laid out against the netlist with the units
-  kept, from the same reset, every power-up state of the first acting as some
+- the flat ``sync_true.v``, the copy of the netlist that was laid out,
+  against the netlist with the units kept, from the same reset, every power-up state of the first acting as some
   power-up state of the second. The registers do not pair one to one: the flat
   synthesis removes and merges registers over the borders of the units, which
   the other cannot.
@@ -194,7 +194,7 @@ Each unit takes its clear from the synchronizer, which is held low from
 power-up for at least the three cycles of ``rst_ni`` that every check
 assumes, and all units run on ``clk_i``. So if each step holds, the routed
 netlist acts as the RTL: routed netlist, ``sync_true.v``, netlist with the
-units kept, RTL unit by unit.
+units kept, RTL unit by unit. Not every step holds yet (see the results).
 
 Results
 -------
