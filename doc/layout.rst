@@ -299,13 +299,15 @@ synthesis with the units kept (4 threads)               53,858     written    51
 top's glue, the units as black boxes                    2          equal      1 s      0.1 GB
 flat ``sync_true.v``, register by register              52,259     no answer  535 s    1.6 GB
 flat ``sync_true.v``, registers free (4 threads)        52,259     no answer  1,249 s  2.6 GB
+the same with a longer search (4 threads)               52,259     no answer  1,660 s  3.2 GB
 ======================================================  =========  =========  =======  ======
 
-- The last two rows check the flat ``sync_true.v`` against the netlist with
-  the units kept. The unit rows and the last one ran from ``make
-  pnr-equiv-hier-top`` (1,200 s and 2,400 s budgets). The two ``npa_chan``
-  rows and the register-by-register row ran by hand with the jobs of the same
-  macros (1,800 s, 1,800 s and 900 s budgets); the first ``npa_chan`` job
+- The last three rows check the flat ``sync_true.v`` against the netlist with
+  the units kept. The unit rows and the one with free registers ran from
+  ``make pnr-equiv-hier-top`` (1,200 s and 2,400 s budgets). The two
+  ``npa_chan`` rows, the register-by-register row and the last ran by hand
+  with the jobs of the same macros (1,800 s, 1,800 s, 900 s and 2,100 s
+  budgets, the last with a longer share for the search); the first ``npa_chan`` job
   named the whole design's stages as hints, which it could not read, and the
   second took the stages of a synthesis of ``npa_chan`` alone run by hand
   with the options of the target's.
@@ -321,7 +323,8 @@ flat ``sync_true.v``, registers free (4 threads)        52,259     no answer  1,
   removed or merged registers over the units' borders (such as
   ``u_seq.fire_q`` and registers of ``u_gate`` and ``u_post``), and keeps some
   that the other does not. With the registers free, the search for a relation
-  between them used its share of a 2,400 s budget and found none.
+  between them used its share of the budget and found none, in 1,249 s and
+  again in 1,660 s.
 - Closing the chain needs ``npa_chan`` proved and a netlist laid out from the
   synthesis with the units kept, whose registers the layout keeps, so that the
   routed netlist pairs with it register by register. That layout takes over
