@@ -291,7 +291,7 @@ NLAW 256) unless the row says otherwise.
 | Synthesis at 384 MHz, slow corner | no negative slack | +78.8 ps by the synthesis layout estimate (built for 97% of the period), 810,263 cells, 159,748 flops, 538 macros | `make synth` |
 | Delay RAM macros at DLY_DEPTH 512 | no delay RAM in flops | 128 macros, two per lane, +51.6 ps by the estimate, 801,309 cells, 410 macros | `make synth DLY_DEPTH=512` |
 | Layout of the reduced block (NCH 16, NBEAM 1, DLY_DEPTH 256, NLAW 32), `npa_post` (NBEAM 4), `npa_dgen` (NCH 64, NBEAM 4) and `npa_sum` (NCH 64) at 2,600 ps | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, no DRC violation, setup and hold met at WC and BC in all four on this RTL; reduced block +175.5 ps setup, +14.5 ps hold (BC); worst of the units +168.8 ps setup (`npa_dgen`), +13.8 ps hold (`npa_sum`, BC) | `make pnr` |
-| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | `npa_post`, `npa_dgen` and `npa_sum` proved; the reduced block's routed netlist proved equal register by register to its synthesized netlist (104 s), whose proof against the RTL gave no answer within 3,600 s | `make pnr-equiv`, `make pnr-equiv-synth-top` |
+| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | `npa_post`, `npa_dgen` and `npa_sum` proved. The reduced block's routed netlist is proved equal register by register to its synthesized netlist (104 s), whose proof against the RTL gave no answer within 3,600 s; split by hierarchy, seven of its eight units and the top's glue are proved equal to their RTL, but `npa_chan` and the flat netlist against the one with the units kept ended without an answer | `make pnr-equiv`, `make pnr-equiv-synth-top`, `make pnr-equiv-hier-top` |
 | Synthesized netlist of the default build, from X through reset and one shot | passes, control outputs known | passes on this RTL, 810,263 cells and 538 macros, 32,477 cycles, every control output known from the end of reset | `make gls` |
 
 ### TFM engine
@@ -399,7 +399,14 @@ hang.
 - The routed netlist of the reduced block is proved equal, register by
   register, to its synthesized netlist (104 s), but the proof of that netlist
   against the RTL with every x required to agree gave no answer within its
-  3,600 s budget (7.1 GB), and it has not been split by hierarchy. No layout
+  3,600 s budget (7.1 GB). Split by hierarchy (`make pnr-equiv-hier-top`), a
+  synthesis with the units kept has `npa_regs`, `npa_seq`, `npa_tx`,
+  `npa_dgen`, `npa_sum`, `npa_post`, `npa_gate` and the top's glue proved
+  equal to their RTL, but `npa_chan` gave no answer in two runs of 1,800 s (the
+  upper bits of the lanes' gain-trim products stay open), and the flat netlist
+  that was laid out did not pair with the one with the units kept, because the
+  flat synthesis merged registers across unit borders. Closing the chain needs
+  `npa_chan` proved and a layout of the netlist with the units kept. No layout
   takes an x of the RTL as a value left open any more (`PNR_X_OPEN` is empty).
   The units' routed netlists are proved with every x required to agree.
 - The output FIFO uses 64 register-file macros. The one-port macro with a
