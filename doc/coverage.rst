@@ -281,9 +281,12 @@ shot phase need a code that no state uses. The others need these stimuli:
 - ``npa_tfm_dgen.sv`` line 199, a grid whose first lattice position is right of
   element 0 (``X_OFF`` of at least m (NCH - 1) dx).
 
-Of the 18 cover properties 17 were reached. ``clear_meets_event_c`` (a clearing
-write to ``ERR`` in the cycle of an event of the same bit) has no test yet and
-is listed in the known issues.
+All 18 cover properties were reached in the run of the CI step with the tests
+of the cycle model added (``.ci/run`` on a clone of this tree, 115 s on 6
+cores): 350 of 353 lines (99.2%) and 371 of 374 branches (99.2%), with the same
+six points unreached. ``t_tfm_clear_on_event`` reaches ``clear_meets_event_c``
+(a clearing write to ``ERR`` in the cycle of an event of the same bit). The
+per-file table above is of the run before those tests.
 
 Coded transmit beamformer
 -------------------------

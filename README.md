@@ -310,7 +310,7 @@ CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096.
 | Frame of 64 transmits, 256 x 256 grid, M = 2, L = 2,048, S = 0 | 64 x (8,192 + 65,536 + 1,024) = 4,784,128 cycles | 4,734,976 cycles (73,984 a shot); frames of 1 and 3 transmits take 73,951 and 221,919 cycles | `make test BLOCK=tfm` (t_tfm_throughput) |
 | Shots at the shortest shot period, narrow grid (NX < M(NCH - 1) + 1) and 256 x 256 | no trigger lost | none lost; shots of 944 and 66,084 cycles against T_SHOT_MIN of 947 and 66,086 | `make test BLOCK=tfm` (t_tfm_period_narrow, t_tfm_period_wide) |
 | Output stall | no pixel lost at any length | none lost, stalls up to 40,000 cycles in a frame | `make test BLOCK=tfm` (t_tfm_stall_last, tfm_holes_wall) |
-| Line and branch coverage of `rtl/npa_tfm.f` | 90% | 99.1% lines, 99.2% branches, 17 of 18 cover points | `make coverage BLOCK=tfm` |
+| Line and branch coverage of `rtl/npa_tfm.f` | 90% | 99.2% lines, 99.2% branches, 18 of 18 cover points | `make coverage BLOCK=tfm` |
 | Formal proofs (image memory schedule, register slave, output framing) | proved or bounded, stated depth | 10 of 10: 5 full proofs, 5 reach tasks | `make formal BLOCK=tfm` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=tfm`, `make mutant-proofs BLOCK=tfm` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +99.0 ps by the synthesis layout estimate (built for 97% of the period), 780,885 cells, 184,238 flops, 192 macros; worst unbuffered -54.2 ps (capture lane DC update) | `make synth BLOCK=tfm` |
