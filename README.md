@@ -432,6 +432,20 @@ hang.
   descriptor queue is proved for records of up to 16 samples and at the
   result buffers, not at the gate stream.
 
+### All blocks
+
+- `.ci/run` passed all 25 steps in 108 minutes under `taskset -c 0,1` on a
+  clone of this tree, against the aim of about 100 minutes on two cores (CI
+  stops a run at 120). The same run on six cores took 74 minutes. Other jobs
+  kept the machine's remaining cores busy during the first hour, which slowed
+  the longest steps most: the beamformer's default build with its coverage
+  (1,506 s), its formal proofs (730 s), the NCH 128 suite in the simulator
+  (659 s) and the 16-channel corner (562 s). The beamformer's steps take
+  79 minutes, the TFM engine's 20 and the transmit beamformer's 9.
+- The beamformer keeps its own AXI4-Lite slave (`npa_regs_axi`), close to the
+  one that the TFM engine and the transmit beamformer share, and the
+  testbench make rules of the two companion blocks repeat each other.
+
 ### Beamformer and TFM engine
 
 - The DC stage that both blocks share reads its estimate before the previous
