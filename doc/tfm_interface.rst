@@ -254,18 +254,22 @@ frame still covers its whole list. Triggers while disarmed, and in the cycle an
 arm, disarm or abort is acted on, are ignored.
 
 The timer counts only while the engine is armed. It reloads ``SHOT_PERIOD`` at
-the arm and at each of its triggers, so a period committed while armed takes
-effect after the next timer trigger. A timer stopped by a period of 0 gives its
-first trigger in the first cycle in which a nonzero period is active. An arm
-acted on while the engine is already armed restarts the timer. The external
-trigger passes a two-flop synchronizer, and ``trig_i`` high in the first cycle
-after reset counts as a rising edge in that cycle.
+the arm and at each of its triggers, and gives its next trigger in the first
+cycle at least that many cycles later in which the active ``SHOT_PERIOD`` is
+nonzero. So a nonzero period committed while armed takes effect after the next
+timer trigger, and a period of 0 holds back the trigger that falls due. An arm
+acted on while the engine is already armed restarts the timer, also when it is
+refused for a ``TX_COUNT`` of zero. The external trigger passes a two-flop
+synchronizer, and ``trig_i`` high in the first cycle after reset counts as a
+rising edge in that cycle. ``trig_i`` must be high for at least two cycles of
+``clk_i``, and low for at least two cycles before each rising edge.
 
 With ``CTRL.CONTINUOUS`` clear, an armed engine runs one frame and then
 disarms. With it set, frames follow one another while armed. ``CMD.DISARM``
 lets the current frame finish. It clears ARMED at once when no frame is in
 progress, and otherwise at the end of the frame, so the frame still accepts the
-triggers of its remaining shots. ``CONTINUOUS`` is sampled in the cycle t_end
+triggers of its remaining shots. An accepted arm cancels a DISARM of the frame
+in progress. ``CONTINUOUS`` is sampled in the cycle t_end
 of the last shot of each frame. An arm acted on in mid-frame does not outlast
 that frame when ``CONTINUOUS`` is clear.
 
@@ -427,9 +431,9 @@ cycle. While the slave is idle, AWREADY and WREADY are high until their channel
 has been taken, and ARREADY is high while neither AW nor W of a write has been
 taken. All three are low from the cycle in which a transaction is served until
 its B or R handshake. When the later handshake of a write and the AR handshake
-complete in the same cycle, the write is served first and the read is served in
-the cycle after the write's B handshake, a cycle in which AWREADY and WREADY
-stay low.
+complete in the same cycle, the write is served first and the read is served
+two cycles after the write's B handshake. AWREADY and WREADY stay low until
+then.
 
 Let h be the cycle in which the later of the AW and W handshakes completes. The
 write is served in cycle h + 1. It changes the register at the end of cycle
