@@ -86,7 +86,9 @@ A shot runs as follows, with t the cycle of the accepted trigger.
    at or after t + T_SETUP in which ``strobe_i`` is high. With ALIGN clear,
    F = t + T_SETUP + 1. So F - t lies between T_SETUP + 1 and T_SETUP + ``CPS``
    with regular strobes.
-#. ``trig_o`` is high in cycle F and in no other cycle.
+#. ``trig_o`` is high in cycle F and in no other cycle. It is one cycle of ``clk_i``
+   wide, so it suits a receiver clocked by ``clk_i``, not the ``trig_i`` of these
+   blocks.
 #. Element e, with D_i = floor(D / 16) and phase f = D mod 16, sends words n =
    -1 .. L + 1. Word n leaves on ``tx_data_o[e]`` in cycle
 
@@ -176,12 +178,15 @@ Shots come from the internal PRF timer, with ``CTRL.TRIG_EXT`` clear, or from
 is the cycle in which the arm is acted on. It counts only while the block is
 armed, and at the arm and at each of its own triggers it reloads the
 ``PRF_PERIOD`` that is active in the next cycle (so a commit applied at the arm
-sets the first period). A period of 0 stops it. A timer stopped by a period of 0
-gives its first trigger in the first cycle in which a nonzero period is active. With
-``CTRL.TRIG_EXT`` set, ``trig_i`` first high in cycle c (low in cycle c - 1) gives a
-trigger in cycle c + 3. ``trig_i`` high in the first cycle after reset counts as a
-rising edge in that cycle. ``CTRL.TRIG_EXT`` of the trigger's own cycle (c + 3 for
-``trig_i``) selects the source. The timer counts and reloads while the block is
+sets the first period). A period of 0 stops it. A trigger falls due at the reloaded
+period and comes in the first cycle from then on in which the active ``PRF_PERIOD``
+is nonzero, so a period of 0 that becomes active holds back the trigger that is due.
+With ``CTRL.TRIG_EXT`` set, ``trig_i`` first high in cycle c (low in cycle c - 1)
+gives a trigger in cycle c + 3. ``trig_i`` high in the first cycle after reset counts
+as a rising edge in that cycle. ``trig_i`` must be high for at least two cycles of
+``clk_i``, and low for at least two cycles before each rising edge.
+``CTRL.TRIG_EXT`` of the trigger's own cycle (c + 3 for ``trig_i``) selects the
+source. The timer counts and reloads while the block is
 armed whatever ``CTRL.TRIG_EXT`` holds, and its triggers count only while it is
 selected.
 
