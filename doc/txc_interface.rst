@@ -203,7 +203,9 @@ a shot in progress                            ``CNT_OVERRUN`` + 1, IRQ.OVERRUN, 
 ============================================= ========================================
 
 A held trigger absorbs every further trigger until it is accepted, and is dropped
-by a disarm, an abort or the end of a single sweep. Triggers while disarmed, and in
+by a disarm, an abort or the end of a single sweep. A trigger in the cycle in which
+a single sweep ends with no shot in progress (its last entry abandoned or skipped)
+is dropped and not counted. Triggers while disarmed, and in
 the cycle x in which an arm, disarm or abort is acted on, are ignored. Since the
 first fetch of a run is issued in the arm's cycle x, a trigger right after an arm
 is accepted at the latest in cycle x + T_FETCH, which is ``NCH`` / 4 + 11 cycles
