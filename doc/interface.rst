@@ -113,8 +113,9 @@ A shot runs as follows.
    transmit law. Nothing fires in cycle t_F + T_TX + TX_WINDOW or later. A pulse
    that would reach past that is cut and ``ERR.TX_CUT`` is set. A channel whose
    ``TX_EN`` bit is clear does not fire.
+   An abort or the watchdog does not stop the pulses of a shot that has fired.
 #. ``trig_o`` is high in cycles t_F + T_TX to t_F + T_TX + 15 when
-   ``CTRL.TRIG_OUT_EN`` is set. The testbench uses it to find F.
+   ``CTRL.TRIG_OUT_EN`` is set in cycle t_F + 1. The testbench uses it to find F.
 #. Record sample n of every beam is formed from the channel samples after the
    strobe with W = F + S + n + D_MIN, for n from -R to L + R - 1. S is the start
    delay and L the record length. The samples with n < 0 or n >= L are roll
@@ -355,7 +356,7 @@ gu = g >> 12 (20 bits, 12 fraction bits). TCG is shared by every beam.
    RF[n] = sat22((Ir[n] * gu + 2^11) >>> 12)                gained RF
 
 The reset TCG is point 0 at position 0 with gain 1.0 (256) and slope 0, and
-points 1 to 15 at position 0xFFFF, so the gain is unity.
+points 1 to 15 at position 0xFFFF with gain 256, so the gain is unity.
 
 Output samples and decimation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -502,7 +503,8 @@ occupied, a record of that beam that starts is dropped whole and counted in the
 beam's LOST count and in ``CNT_LOST``. A record is thus delivered whole,
 delivered truncated with a closing beat, or counted as lost. A record that
 drops a data beat counts once in ``CNT_TRUNC``. An aborted record that dropped
-no data beat has TRUNC set in its closing beat and does not count.
+no data beat has ``tuser`` TRUNC set in its closing beat, ``tdata`` TRUNC clear,
+and does not count.
 
 At the highest record rate the FIFO fills at 1/4 beat per cycle, so a stall of
 2,048 cycles fills about 520 entries and loses nothing.
@@ -566,8 +568,8 @@ sequencer is idle at a sweep boundary: armed at position 0 with no shot in
 progress, or disarmed with no shot in progress. A pending swap never applies in
 mid-shot, and a shot reads laws only from the configuration latched at its
 setup. A trigger that arrives while a swap is pending at a boundary is held and
-fires once the swap has applied, so a swap and a trigger in the same cycle
-apply the swap first. A swap that leaves an armed block with an active
+is accepted in cycle c + 1 of the swap, so a swap and a trigger in the same
+cycle apply the swap first. A swap that leaves an armed block with an active
 ``SEQ_LEN`` of zero disarms it, and a trigger held at that boundary is dropped
 without a count.
 
@@ -581,20 +583,23 @@ TCG and gain trims) are written to a shadow copy and read back from it.
 values at once when the sequencer is idle at a sweep boundary and the pipeline
 is idle, that is every slot of earlier shots has retired from the echo
 processing and gates. A trigger that arrives while a commit is pending at a
-boundary is held (one trigger, further ones count as overruns) and fires once
-the commit has applied, at most T_DRAIN cycles after it arrived.
+boundary is held (one trigger, further ones count as overruns) and is
+accepted in cycle c + 1 of the commit, at most T_DRAIN cycles after it arrived.
 
 Abort and watchdog. ``CMD.ABORT``, or a shot in progress that has seen no
-strobe in ``WDOG`` + 1 cycles in a row, ends the shot. Records of the shot that
-have started get closing beats with ABORT set (and ``tuser`` TRUNC), and gate
-results with ABORT set. An abort acted on in cycle x (h + 2 for ``CMD.ABORT``)
-ends the shot only if x <= t_last. An abort acted on later ends nothing: its
-records complete normally, and the block still disarms and raises
-``IRQ.ABORT_END``. An aborted record keeps the data beats whose sample
+strobe in ``WDOG`` + 1 cycles in a row, ends the shot. An abort acted on in
+cycle x (h + 2 for ``CMD.ABORT``) ends the shot only if x <= t_last. An abort
+acted on later ends nothing: its records complete normally, and the block still
+disarms and raises ``IRQ.ABORT_END``. Records of the shot that have started get
+closing beats with ABORT set (and ``tuser`` TRUNC), and gate results with ABORT
+set. A record has started when its sample n = -R is formed from a strobe before
+cycle x. An aborted record keeps the data beats whose sample
 r + R - 1 of beat j (see `Status events`_) is formed from a strobe before cycle x. Its
 closing beat counts their samples and has OVR and CLAMP clear, and its gate
 result has zero gate fields and OVR and CLAMP clear. A shot aborted in setup
-produces nothing. The abort travels down the
+produces nothing. An abort acted on before cycle t + 4 of an accepted trigger
+ends the shot before its entry is checked, so no skip counts and POSITION keeps
+the entry. The abort travels down the
 pipeline behind earlier shots, which complete normally. The block disarms and
 ``IRQ.ABORT_END`` is raised when the sequencer is idle again.
 
@@ -612,8 +617,9 @@ waits until the cycle after the write's B handshake, so a read of the same
 register returns the new value. In that cycle ``AWREADY`` and ``WREADY`` are
 low and the waiting read starts. Every
 transfer gets OKAY unless the error table says SLVERR, and a refused write has
-no side effect. Partial ``wstrb`` is allowed on registers (bytes not enabled
-keep their value) but refused on law memory and sequence tables.
+no side effect. Address bits 1:0 are ignored. Partial ``wstrb`` is allowed on
+registers (bytes not enabled keep their value) but refused on law memory and
+sequence tables.
 
 Every write takes effect in a fixed cycle. Let h be the cycle in which the later
 of its AW and W handshakes completes. A register write changes the register at
@@ -663,7 +669,12 @@ tables                     cycle h + 2 and stored before ``BVALID`` rises;
 A law memory or sequence table read that starts in cycle a is
 checked against the configuration active in cycle a + 2, one cycle later than a
 register read. Such an access, read or write, is served from cycle a + 2 or
-h + 2 until its response is presented (``RVALID`` or ``BVALID`` high).
+h + 2 until its response is presented (``RVALID`` or ``BVALID`` high), no later
+than cycle a + 21 or h + 21. With SLVERR the response comes in cycle a + 4 or
+h + 4. Otherwise it comes in cycle a + 6 or h + 6, or in cycle c + 20 of the
+latest swap if that is later. The memories are kept from AXI for 16 cycles
+after a swap, so that a bank the swap took out of use still serves the last
+shot's reads.
 
 Status events
 ~~~~~~~~~~~~~
@@ -748,7 +759,8 @@ Offset  Name             Access Fields
 0x020   IRQ_STATUS       W1C    0 SWEEP_END, 1 ERROR, 2 OVERRUN, 3 TRUNC, 4 GATE_DROP,
                                 5 SWAP, 6 COMMIT, 7 ABORT_END
 0x024   IRQ_ENABLE       RW     as IRQ_STATUS, reset 0
-0x030   OVR_CH0..3       W1C    sticky overrange of channels 32w to 32w + 31
+0x030   OVR_CH0..3       W1C    sticky overrange of channels 32w to 32w + 31, bits
+                                of channels at or above NCH read 0 and ignore writes
 0x040   CNT_OVERRUN      RC     triggers lost while busy
 0x044   CNT_TRUNC        RC     truncated records
 0x048   CNT_LOST         RC     records lost whole
@@ -774,10 +786,16 @@ sweep at position 0. It is refused, with ``ERR.ARM_REFUSED``, when the active
 ``SEQ_LEN`` is zero. ``CMD.DISARM`` lets the current shot finish. ``CMD.ABORT``
 also disarms. When ARM and DISARM are written together, DISARM wins. With
 ``CTRL.TRIG_EXT`` clear the internal timer triggers every ``PRF_PERIOD`` cycles
-from the cycle the arm takes effect. With it set, each rising edge of
-``trig_i`` is a trigger: ``trig_i`` first high in cycle c gives a trigger in
-cycle c + 3. Triggers while disarmed, and triggers in the cycle an arm, disarm
-or abort command takes effect, are ignored. ``SEQ_LEN`` above ``NLAW`` is stored as ``NLAW``.
+from the cycle the arm takes effect. It triggers in the first cycle in which
+``CTRL.TRIG_EXT`` is clear, ``PRF_PERIOD`` is nonzero and at least
+``PRF_PERIOD`` cycles have passed since the latest of the arm, its previous
+trigger and the last cycle with a ``PRF_PERIOD`` of 0. So a period written
+while armed acts on the count already made. With ``CTRL.TRIG_EXT`` set, each
+rising edge of ``trig_i`` is a trigger: ``trig_i`` first high in cycle c gives
+a trigger in cycle c + 3. ``trig_i`` must be high for at least two cycles of
+``clk_i``, and low for at least two cycles before each rising edge. Triggers
+while disarmed, and triggers in the cycle an arm, disarm or abort command takes
+effect, are ignored. ``SEQ_LEN`` above ``NLAW`` is stored as ``NLAW``.
 
 Shadowed settings
 ~~~~~~~~~~~~~~~~~
