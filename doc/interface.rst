@@ -514,7 +514,9 @@ Gate stream
 
 Each record gives one gate result of eight beats, ``tlast`` on beat 7. ``tuser``
 has the record's LAW and BEAM, START on beat 0, and TRUNC on every beat when the
-record was truncated or aborted.
+record was truncated or aborted. A record counted as lost still gives its gate
+result. Its beat 0 TRUNC is clear, and its ``tuser`` TRUNC is clear unless the
+record was aborted.
 
 ====== =======================================================================
 Beat   Contents
