@@ -52,6 +52,7 @@ module npa_gate_unit
   // RECORD STATE
   logic open_q;
   logic complete_q;
+  logic trunc_q;  // a data beat of this record was dropped
   logic [1:0] seen_q;  // samples of this record so far, saturating
   logic [GateIdxW-1:0] last_idx_q;
   logic [GateLenW-1:0] len_q;
@@ -103,6 +104,7 @@ module npa_gate_unit
     if (!rst_ni) begin
       open_q      <= 1'b0;
       complete_q  <= 1'b0;
+      trunc_q     <= 1'b0;
       seen_q      <= '0;
       a_win_cnt_q <= '0;
       max_count_q <= '0;
@@ -111,12 +113,14 @@ module npa_gate_unit
       if (start_i) begin
         open_q      <= 1'b1;
         complete_q  <= 1'b0;
+        trunc_q     <= 1'b0;
         seen_q      <= '0;
         a_win_cnt_q <= '0;
         max_count_q <= '0;
       end else if (close) begin
         open_q <= 1'b0;
       end else if (sample_i) begin
+        trunc_q <= trunc_q || trunc_i;
         if (last_sample) begin
           complete_q <= 1'b1;
         end
@@ -377,7 +381,7 @@ module npa_gate_unit
   always_ff @(posedge clk_i) begin
     if (close) begin
       res_o.aborted   <= close_abort;
-      res_o.trunc     <= !close_abort && trunc_i;
+      res_o.trunc     <= trunc_q || (end_i && trunc_i);
       res_o.ovr       <= !abort_i && ovr_i;
       res_o.clamp     <= !abort_i && clamp_i;
       res_o.law       <= law_i;

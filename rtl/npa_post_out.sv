@@ -462,7 +462,7 @@ module npa_post_out
       ev_lost_o   <= 1'b0;
     end else begin
       env_valid_o <= env_item;
-      env_trunc_o <= slot_data && tag_q.last && open_cur && trunc_cur;
+      env_trunc_o <= slot_data && open_cur && (trunc_cur || data_drop);
       ev_trunc_o  <= data_drop && !trunc_cur;
       ev_lost_o   <= rec_lost;
     end
