@@ -132,13 +132,16 @@ Beam samples (sum to post)
 
 Envelope items (post to gate)
   Per record: a start item (``first``, n = -R), items for n = 0 to L-1 with E
-  and U, and an end item (``last``) with the record's flags in the tag and
-  ``env_trunc``. An item leaves ``npa_post`` a fixed time after the beam
-  sample of its chain input entered it (see Echo processing). An abort marker
-  follows the closing of the aborted shot's records. A sweep-end marker is
-  forwarded as it came. The gate pops its descriptor after the end item of
-  beam ``NBEAM`` - 1 or on an abort marker. Records closed by an abort get no
-  end item. The abort marker closes them at the gates.
+  and U, and an end item (``last``) with the record's flags in the tag.
+  ``env_trunc`` is high on the item whose data beat is dropped first and on
+  every later item of that record up to its end item. It stays low for a
+  record counted as lost, so that record's gate result has TRUNC clear. An
+  item leaves ``npa_post`` a fixed time after the beam sample of its chain
+  input entered it (see Echo processing). An abort marker follows the closing
+  of the aborted shot's records. A sweep-end marker is forwarded as it came.
+  The gate pops its descriptor after the end item of beam ``NBEAM`` - 1 or on
+  an abort marker. Records closed by an abort get no end item. The abort
+  marker closes them at the gates.
 
 Idle (post, gate to regs)
   ``idle`` is high when the unit holds no descriptor, no record in flight and
@@ -292,7 +295,9 @@ Gates
 
 Each beam has one ``npa_gate_unit``. It runs the four gates, the fit centre
 search and the gate A maxima on the items of its beam, and copies the
-outcome into a result buffer on the end item or the abort marker.
+outcome into a result buffer on the end item or the abort marker. The unit
+holds ``env_trunc`` from the record's sample items, because a record closed
+by the abort marker has no end item and its result must still show TRUNC.
 ``npa_gate_format`` then takes the buffered results in order, one beam at a
 time.
 
