@@ -514,8 +514,9 @@ Gate stream
 
 Each record gives one gate result of eight beats, ``tlast`` on beat 7. ``tuser``
 has the record's LAW and BEAM, START on beat 0, and TRUNC on every beat when the
-record was truncated or aborted. A record counted as lost still gives its gate
-result. Its beat 0 TRUNC is clear, and its ``tuser`` TRUNC is clear unless the
+record was truncated or aborted. Beat 0 TRUNC equals the ``tdata`` TRUNC of the
+record's closing beat, also when the record was aborted. A record counted as
+lost still gives its gate result. Its beat 0 TRUNC is clear, and its ``tuser`` TRUNC is clear unless the
 record was aborted.
 
 ====== =======================================================================
@@ -598,7 +599,8 @@ set. A record has started when its sample n = -R is formed from a strobe before
 cycle x. An aborted record keeps the data beats whose sample
 r + R - 1 of beat j (see `Status events`_) is formed from a strobe before cycle x. Its
 closing beat counts their samples and has OVR and CLAMP clear, and its gate
-result has zero gate fields and OVR and CLAMP clear. A shot aborted in setup
+result has zero gate fields, OVR and CLAMP clear and TRUNC as in its closing
+beat. A shot aborted in setup
 produces nothing. An abort acted on before cycle t + 4 of an accepted trigger
 ends the shot before its entry is checked, so no skip counts and POSITION keeps
 the entry. The abort travels down the
