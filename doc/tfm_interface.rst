@@ -230,9 +230,9 @@ whenever ``tvalid`` is low. A closing beat has zero pixels and TUSER
 TRUNCATED alone. Once ``tvalid`` is high it stays high with the same beat until
 ``tready`` takes it.
 
-The output FIFO holds 512 beats. During the last transmit a pixel issues only
-while the FIFO has room for every beat in flight, so a stall of any length
-pauses processing and loses no pixel. The shot then stays busy, and triggers
+The output FIFO holds 512 beats. During the last transmit pixel issue waits at
+the credit gate of `Processing schedule`_, so a stall of any length pauses
+processing and loses no pixel. The shot then stays busy, and triggers
 that come meanwhile are overruns.
 
 Shots and frames
@@ -343,10 +343,16 @@ shortest shot period at which no trigger is lost is
 exact for the worst strobe phase.
 
 During the last transmit the pixels issue in groups of four, the columns 4b to
-4b + 3 of a row. A group issues only in a cycle in which the output has room
-for it, so a pause of the gate delays that group and the pixels after it. The
-entries of the next row are still formed during a pause, so a pause never adds
-a prefill.
+4b + 3 of a row. The credit gate holds only the first pixel of a group, and the
+other three follow it in the next three cycles. A group issues only in a cycle
+in which fewer beats are committed to the output than the FIFO holds. The
+committed beats are those in the output FIFO and its closing slot, and one for
+each group issued in an earlier cycle whose beat has not yet been written. A
+group's beat is written T_PROC_LAST - 1 cycles after its last pixel issues, and
+a beat taken by the stream in cycle c leaves the count in cycle c + 1. An abort
+removes from the count the groups whose pixels it discards. A pause of the gate
+delays that group and the pixels after it. The entries of the next row are
+still formed during a pause, so a pause never adds a prefill.
 
 Timing constants
 ~~~~~~~~~~~~~~~~
