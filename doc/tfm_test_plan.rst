@@ -21,11 +21,16 @@ It keeps every control and status register as the specification times it:
 - the fire strobe, the pulse on ``fire_o`` and ``trig_o``, and the end of
   capture, processing and the shot from the processing schedule (g_0, T_ROW and
   the pipeline constants);
+- the groups of four pixels of the last transmit, each issued through the
+  credit gate on the count of committed beats, with the next row's column 0
+  held only by its prefill, and each beat written T_PROC_LAST - 1 cycles after
+  its group's last pixel;
 - ARM, DISARM and ABORT acted on in h + 2, held arms, commits applied in the
   first cycle with no frame in progress, and the strobe watchdog;
-- the output FIFO's count from the beat writes of the schedule and the
-  transfers seen, for OUT_EMPTY and for aborts, which drop a frame with no beat
-  written and otherwise keep exactly the beats written up to the abort;
+- the output FIFO's count from those beat writes and the transfers seen, for
+  OUT_EMPTY, the gate and aborts, which drop a frame with no beat written and
+  otherwise keep exactly the beats written up to the abort and take the groups
+  behind them off the count;
 - every event counted or set at the end of its cycle, with an event winning
   over a clearing write of the same cycle.
 
@@ -66,6 +71,12 @@ test_tfm_frame   a three-transmit frame at the corner build against a second,
                  plain implementation of the formulas on whole arrays, TUSER and
                  TLAST, the OVERRANGE flag, frames cut in capture and after
                  their pixels were formed, drops in setup
+test_tfm_cycle   arm and command timing, a timer shot with its fire and trigger
+                 pulses, events against clearing writes, held arms, and the
+                 credit gate at the corner build: the shot end with the stream
+                 ready, exactly 512 groups against a stalled stream, the issue
+                 one cycle after a beat is taken, a pause at a row boundary of
+                 a narrow grid, and an abort with groups in flight
 ================ ===============================================================
 
 Testbench
@@ -88,8 +99,10 @@ interface, so the same sources run in the simulator and in Verilator.
   cycle. The rise of ``fire_o`` also places the echo of the shot in the ADC
   words.
 - The stream sink drives TREADY always, at a random duty, through a stall
-  window, or by force. Every transfer is compared with the model beat for beat,
-  with its TUSER and TLAST.
+  window, or by force. During the last transmit it can also hold TREADY low
+  until the model's count of committed beats for the next cycle reaches a
+  given value, so that beats leave only while the gate is at its limit. Every
+  transfer is compared with the model beat for beat, with its TUSER and TLAST.
 - Concurrent assertions check that no port is active while the block is in
   reset, that TVALID holds its beat until TREADY, that TLAST is low without
   TVALID, that BVALID and RVALID hold, that at most one element fires, and that
@@ -136,7 +149,14 @@ t_tfm_overrun         an external trigger in capture is lost and counted, the
                       ignored
 t_tfm_one_tx          frames of one transmit, with and without backpressure
 t_tfm_stall_last      a 30,000-cycle stall during the last transmit of a 64 x 40
-                      grid, longer than the FIFO holds, with overruns counted
+                      grid, longer than the FIFO holds, with overruns counted,
+                      then a frame whose beats leave only in cycles with 512
+                      beats committed, one that takes them at random with 511
+                      or more, and two continuous frames where the stream
+                      stops after the first one's last group, so that the
+                      second one's first group waits at the limit; status and
+                      counters read every 0 to 12 cycles, every interrupt
+                      enabled
 t_tfm_commit_in_frame a commit written in mid-frame stays pending, the frame
                       finishes on the old settings and the next uses the new
 t_tfm_reset_alone     every register and table back at its reset value after a
@@ -149,7 +169,9 @@ t_tfm_reset_first     a write, a strobe and a trigger edge in the first cycle
 t_tfm_random_init     reset values and a frame after a start from random flop
                       values
 t_tfm_abort_full      TF1: abort with the FIFO full, before and after one beat
-                      has left; exactly 512 beats and a closing beat follow
+                      has left, where exactly 512 beats and a closing beat
+                      follow, then an abort while beats leave only at 512
+                      committed, with groups in flight
 t_tfm_abort_drop      TF1: abort in setup, in the first shot's capture and in the
                       second shot's capture; three frames dropped, none seen
 t_tfm_abort_process   aborts at random points of the processing of a first shot
@@ -262,16 +284,6 @@ Limits
 - A strobe sooner than ``CLK_PER_SAMPLE`` cycles leaves the DC estimates open
   until a reset, so ``t_tfm_errors`` resets the block after its early strobe
   before it compares a frame.
-- The specification does not give the cycle in which the credit gate pauses
-  the last transmit for a full output FIFO. While the FIFO's count and the beats
-  in flight come within 8 of its 512 beats, the model drops its timing: it no
-  longer compares ``fire_o``, ``trig_o``, ``irq_o``, STATUS or the counters,
-  takes the last shot to end once its frame has left on the stream, and accepts
-  any prefix of a frame cut then. It takes its timing up again when the
-  testbench sees the engine idle and disarmed with the stream drained. Each
-  counter and interrupt bit stays unchecked until it is cleared after that.
-  ``t_tfm_stall_last``, ``t_tfm_abort_full`` and the stall windows of
-  ``t_tfm_backpressure`` run in this state.
 - An abort acted on while the last beat of a frame is written, or in the shot's
   end cycle, meets a complete frame. The model counts it in ``CNT_FRAMES`` in the
   shot's end cycle, as for a frame that was not aborted. The specification does

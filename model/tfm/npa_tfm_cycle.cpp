@@ -11,10 +11,7 @@ constexpr uint32_t kCounterMax = 0xFFFFFFFFu;
 constexpr int kTrigOutCycles = 16;
 constexpr int kTrigSyncCycles = 3;
 constexpr int kStatusPhaseShift = 1;
-
-// The cycle in which the credit gate pauses is not specified, so the model gives
-// up its timing this many beats before the FIFO could fill.
-constexpr int kCreditMargin = 8;
+constexpr int kGroupPixels = 4;
 
 int log2_of(int value) {
   int bits = 0;
@@ -82,6 +79,12 @@ void CycleModel::reset() {
   fire_to_ = -1;
   fire_element_ = -1;
   trig_to_ = -1;
+  issuing_ = false;
+  group_row_ = 0;
+  group_column_ = 0;
+  group_earliest_ = -1;
+  row_start_ = -1;
+  groups_issued_ = 0;
   timer_ = 0;
   timer_stopped_ = false;
   trig_level_ = false;
@@ -94,12 +97,6 @@ void CycleModel::reset() {
   out_empty_open_until_ = -1;
   early_end_at_ = -1;
   early_end_dropped_ = false;
-  exact_ = true;
-  unknown_irq_ = 0;
-  unknown_frames_ = false;
-  unknown_shots_ = false;
-  unknown_overrun_ = false;
-  unknown_dropped_ = false;
 }
 
 // OUTPUTS
@@ -134,7 +131,6 @@ void CycleModel::read_register(uint32_t addr, ReadResult* result) {
       return;
     case kRegStatus:
       result->data = status_word();
-      if (!exact_) result->known = 0;
       if (cycle_ <= out_empty_open_until_) result->known &= ~kStatusOutEmpty;
       return;
     case kRegErr:
@@ -142,7 +138,6 @@ void CycleModel::read_register(uint32_t addr, ReadResult* result) {
       return;
     case kRegIrqStatus:
       result->data = irq_status_;
-      result->known = ~unknown_irq_;
       return;
     case kRegIrqEnable:
       result->data = irq_enable_;
@@ -155,19 +150,15 @@ void CycleModel::read_register(uint32_t addr, ReadResult* result) {
       return;
     case kRegCntFrames:
       result->data = cnt_frames_;
-      if (unknown_frames_) result->known = 0;
       return;
     case kRegCntShots:
       result->data = cnt_shots_;
-      if (unknown_shots_) result->known = 0;
       return;
     case kRegCntOverrun:
       result->data = cnt_overrun_;
-      if (unknown_overrun_) result->known = 0;
       return;
     case kRegCntDropped:
       result->data = cnt_dropped_;
-      if (unknown_dropped_) result->known = 0;
       return;
     case kRegWdog:
       result->data = wdog_;
@@ -184,21 +175,42 @@ void CycleModel::set_error(uint32_t bits) {
   err_events_ |= bits;
 }
 
-void CycleModel::lose_timing() {
-  if (!exact_) return;
-  exact_ = false;
-  unknown_irq_ |= kIrqFrameEnd | kIrqOverrun | kIrqDrop | kIrqCommit | kIrqAbortEnd;
-  unknown_frames_ = true;
-  unknown_shots_ = true;
-  unknown_overrun_ = true;
-  unknown_dropped_ = true;
+// CREDIT GATE
+// Beats in the FIFO and the closing slot, and the issued groups whose beats are
+// not written yet. A beat written in this cycle is still in writes_.
+int CycleModel::committed_beats() const {
+  return static_cast<int>(fifo_count_ + closing_waiting_ + static_cast<int64_t>(writes_.size()));
 }
 
-void CycleModel::resync() {
-  if (exact_ || shot_.open || in_frame_ || armed_ || !writes_.empty()) return;
-  exact_ = true;
-  fifo_count_ = 0;
-  closing_waiting_ = 0;
+bool CycleModel::group_due() const {
+  return issuing_ && shot_.open && cycle_ >= group_earliest_ && committed_beats() < kOutFifoBeats;
+}
+
+int CycleModel::groups_left() const {
+  if (!issuing_) return 0;
+  return static_cast<int>(static_cast<int64_t>(frame_.nx) * frame_.nz / kGroupPixels - groups_issued_);
+}
+
+// The group's first pixel issues in this cycle and the other three follow.
+void CycleModel::issue_group() {
+  const int64_t k = cycle_;
+  if (group_column_ == 0) row_start_ = k;
+  const int64_t last_pixel = k + kGroupPixels - 1;
+  writes_.push_back(last_pixel + t_proc_last(config_) - 1);
+  ++groups_issued_;
+  group_column_ += kGroupPixels;
+  group_earliest_ = k + kGroupPixels;
+  if (group_column_ < frame_.nx) return;
+
+  // The next row's entries are formed during a pause, so its column 0 waits
+  // only for the prefill that started with this row's column 0.
+  group_column_ = 0;
+  ++group_row_;
+  group_earliest_ = std::max<int64_t>(group_earliest_,
+                                      row_start_ + frame_.pitch_m * (config_.nch - 1) + 1);
+  if (group_row_ < frame_.nz) return;
+  issuing_ = false;
+  shot_.end = last_pixel + t_proc_last(config_);
 }
 
 // COMMANDS
@@ -262,25 +274,24 @@ void CycleModel::abort_now(bool watchdog) {
   }
 
   // A frame whose last beat is written by x is complete and ends as usual.
-  const bool processing_last = shot_.open && shot_.last && shot_.capture_end >= 0;
-  if (processing_last && exact_ && x >= shot_.end - 1) return;
+  if (shot_.open && shot_.last && shot_.end >= 0 && x >= shot_.end - 1) return;
 
+  // Beats written up to x stay, and the groups behind them leave the count.
   int64_t written = 0;
-  if (processing_last) {
-    const int64_t total = static_cast<int64_t>(frame_.nx) * frame_.nz / 4;
+  if (shot_.open && shot_.last) {
     int64_t later = 0;
     for (int64_t write : writes_) later += write > x ? 1 : 0;
-    written = total - later;
-    if (!exact_ && x >= shot_.first_pixel) written = std::max<int64_t>(written, 1);
+    written = groups_issued_ - later;
     writes_.erase(std::remove_if(writes_.begin(), writes_.end(), [x](int64_t w) { return w > x; }),
                   writes_.end());
   }
+  issuing_ = false;
   early_end_at_ = x + 2;
   early_end_dropped_ = written == 0;
   if (written == 0) {
     data_.end_frame_early(0);
   } else {
-    data_.end_frame_early(exact_ ? static_cast<size_t>(written) : kAnyPrefix);
+    data_.end_frame_early(static_cast<size_t>(written));
     out_empty_open_until_ = x + 2;
   }
   shot_ = Shot{};
@@ -300,7 +311,6 @@ void CycleModel::accept_trigger() {
       return;
     }
     data_.begin_frame();
-    frame_number_ = data_.frames().back().number;
   }
   shot_ = Shot{};
   shot_.open = true;
@@ -316,15 +326,16 @@ void CycleModel::schedule_processing() {
   shot_.capture_end = processing - 1;
   shot_.first_pixel = std::max<int64_t>(
       processing, shot_.fire + d_setup(config_) + frame_.pitch_m * (config_.nch - 1) + 1);
-  const int64_t row = row_cycles(config_, frame_);
-  const int tail = shot_.last ? t_proc_last(config_) : t_proc(config_);
-  shot_.end = shot_.first_pixel + (frame_.nz - 1) * row + frame_.nx - 1 + tail;
-  if (!shot_.last) return;
-  for (int y = 0; y < frame_.nz; ++y) {
-    for (int b = 0; b < frame_.nx / 4; ++b) {
-      writes_.push_back(shot_.first_pixel + y * row + 4 * b + 3 + t_proc_last(config_) - 1);
-    }
+  if (!shot_.last) {
+    const int64_t row = row_cycles(config_, frame_);
+    shot_.end = shot_.first_pixel + (frame_.nz - 1) * row + frame_.nx - 1 + t_proc(config_);
+    return;
   }
+  issuing_ = true;
+  group_row_ = 0;
+  group_column_ = 0;
+  group_earliest_ = shot_.first_pixel;
+  groups_issued_ = 0;
 }
 
 void CycleModel::end_shot() {
@@ -463,15 +474,11 @@ void CycleModel::step(const CycleInputs& in, ReadResult* read, int* write_resp) 
     }
   }
 
-  // End of a shot. Without exact timing the last shot is taken to end once its
-  // frame has left on the stream, which is no earlier than its true end.
-  if (shot_.open && shot_.last && !exact_ && shot_.end >= 0 && shot_.end <= k) {
-    bool leaving = false;
-    for (const Frame& frame : data_.frames()) leaving = leaving || frame.number == frame_number_;
-    if (!leaving) end_shot();
-  } else if (shot_.open && shot_.end == k) {
-    end_shot();
-  }
+  // Pixel issue of the last transmit, on the count at the start of this cycle
+  if (group_due()) issue_group();
+
+  // End of a shot
+  if (shot_.open && shot_.end == k) end_shot();
 
   // Outcome of a frame ended early
   if (early_end_at_ == k) {
@@ -497,15 +504,6 @@ void CycleModel::step(const CycleInputs& in, ReadResult* read, int* write_resp) 
     } else if (fifo_count_ > 0) {
       --fifo_count_;
     }
-  }
-  if (!writes_.empty() && exact_) {
-    // Writes are in cycle order, so the beats in flight lead the queue.
-    int64_t in_flight = 0;
-    for (int64_t write : writes_) {
-      if (write - (t_proc_last(config_) - 1) > k + 4) break;
-      ++in_flight;
-    }
-    if (fifo_count_ + in_flight >= kOutFifoBeats - kCreditMargin) lose_timing();
   }
 
   // Register write
@@ -590,13 +588,6 @@ void CycleModel::step(const CycleInputs& in, ReadResult* read, int* write_resp) 
   counter(&cnt_shots_, clear_shots, shot_events_);
   counter(&cnt_overrun_, clear_overrun, overrun_events_);
   counter(&cnt_dropped_, clear_dropped, dropped_events_);
-  if (exact_) {
-    unknown_irq_ &= ~irq_clear;
-    if (clear_frames) unknown_frames_ = false;
-    if (clear_shots) unknown_shots_ = false;
-    if (clear_overrun) unknown_overrun_ = false;
-    if (clear_dropped) unknown_dropped_ = false;
-  }
   ++cycle_;
 }
 

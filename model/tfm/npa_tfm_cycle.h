@@ -58,11 +58,10 @@ class CycleModel {
   bool trig_out() const;
   bool irq() const { return (irq_status_ & irq_enable_) != 0; }
 
-  // False while the output FIFO could fill, because the cycle in which the credit
-  // gate pauses is not specified. Timing then stays open until the engine is seen idle.
-  bool exact() const { return exact_; }
-  // The testbench saw the engine idle and disarmed with the stream drained.
-  void resync();
+  // Credit gate in the cycle after the last step
+  int committed_beats() const;
+  bool group_due() const;       // a group of the last transmit issues in that cycle
+  int groups_left() const;      // groups of the last transmit not issued yet
 
   int64_t cycle() const { return cycle_; }
   int64_t wall_index() const { return wall_; }
@@ -79,7 +78,7 @@ class CycleModel {
     int64_t fire_index = -1;      // F
     int64_t capture_end = -1;     // d
     int64_t first_pixel = -1;     // g_0
-    int64_t end = -1;             // t_end
+    int64_t end = -1;             // t_end, once the last group has issued
     int position = 0;
     bool last = false;
   };
@@ -95,8 +94,7 @@ class CycleModel {
   void schedule_processing();
   void end_shot();
   void set_error(uint32_t bits);
-  void count(uint32_t* counter, uint32_t* events);
-  void lose_timing();
+  void issue_group();
 
   Config config_;
   Model data_;
@@ -139,7 +137,6 @@ class CycleModel {
   int64_t disarm_from_ = -1;      // ARMED clears from this cycle
   int position_ = 0;
   Settings frame_;                // settings of the frame in progress
-  uint64_t frame_number_ = 0;
   Shot shot_;
   int64_t zero_frame_at_ = -1;    // t + 1 of a frame with a TX_COUNT of 0
   int64_t cut_from_ = -1;         // fire_o and trig_o low from this cycle
@@ -158,21 +155,21 @@ class CycleModel {
   int64_t watchdog_at_ = -1;
   int64_t last_strobe_ = -1;
 
+  // Pixel issue of the last transmit
+  bool issuing_ = false;
+  int group_row_ = 0;
+  int group_column_ = 0;          // first column of the next group
+  int64_t group_earliest_ = -1;
+  int64_t row_start_ = -1;        // issue cycle of column 0 of the current row
+  int64_t groups_issued_ = 0;
+
   // Output FIFO, closing slot and the end of a cut frame
-  std::deque<int64_t> writes_;    // predicted write cycles of beats not yet written
+  std::deque<int64_t> writes_;    // write cycles of issued beats not yet written
   int64_t fifo_count_ = 0;
   int64_t closing_waiting_ = 0;
   int64_t out_empty_open_until_ = -1;
   int64_t early_end_at_ = -1;     // x + 2
   bool early_end_dropped_ = false;
-
-  // Exactness
-  bool exact_ = true;
-  uint32_t unknown_irq_ = 0;
-  bool unknown_frames_ = false;
-  bool unknown_shots_ = false;
-  bool unknown_overrun_ = false;
-  bool unknown_dropped_ = false;
 };
 
 }  // namespace npa_tfm

@@ -88,9 +88,14 @@ int npa_tfm_model_fire_element(void* m) { return cycle_of(m, "npa_tfm_model_fire
 
 int npa_tfm_model_trig_out(void* m) { return cycle_of(m, "npa_tfm_model_trig_out")->trig_out() ? 1 : 0; }
 
-int npa_tfm_model_exact(void* m) { return cycle_of(m, "npa_tfm_model_exact")->exact() ? 1 : 0; }
+// Credit gate in the cycle after the last step
+int npa_tfm_model_committed_beats(void* m) {
+  return cycle_of(m, "npa_tfm_model_committed_beats")->committed_beats();
+}
 
-void npa_tfm_model_resync(void* m) { cycle_of(m, "npa_tfm_model_resync")->resync(); }
+int npa_tfm_model_group_due(void* m) { return cycle_of(m, "npa_tfm_model_group_due")->group_due() ? 1 : 0; }
+
+int npa_tfm_model_groups_left(void* m) { return cycle_of(m, "npa_tfm_model_groups_left")->groups_left(); }
 
 void npa_tfm_model_settle(void* m) { model_of(m, "npa_tfm_model_settle")->settle(); }
 

@@ -34,8 +34,9 @@ package npa_tfm_model_dpi_pkg;
   );
   import "DPI-C" function int npa_tfm_model_fire_element(input chandle m);
   import "DPI-C" function int npa_tfm_model_trig_out(input chandle m);
-  import "DPI-C" function int npa_tfm_model_exact(input chandle m);
-  import "DPI-C" function void npa_tfm_model_resync(input chandle m);
+  import "DPI-C" function int npa_tfm_model_committed_beats(input chandle m);
+  import "DPI-C" function int npa_tfm_model_group_due(input chandle m);
+  import "DPI-C" function int npa_tfm_model_groups_left(input chandle m);
   import "DPI-C" function void npa_tfm_model_settle(input chandle m);
 
   // IMAGE STREAM

@@ -7,7 +7,6 @@ package npa_tfm_tb_env_pkg;
   localparam int HilbertDelay = 31;
   localparam int SetupCycles = 64;
   localparam int FireToStrobe = 2;
-  localparam int TrigOutCycles = 16;
   localparam int FifoBeats = 512;
 
   // Pipeline constants of the processing schedule
@@ -161,9 +160,7 @@ package npa_tfm_tb_env_pkg;
 
     // Pulser monitor
     logic [MaxNch-1:0] fire_q;
-    longint fire_start;
     int fire_element;
-    int fire_cycles;
     longint fires;
     longint fire_cycle_log[$];
     longint trig_in_cycle;
@@ -172,6 +169,7 @@ package npa_tfm_tb_env_pkg;
     // Image stream sink and monitor
     int ready_percent;
     int ready_force;  // -1 follows ready_percent and the stall window
+    int ready_credit;  // while groups are left, ready only at this count or above (-1 off)
     longint stall_from;
     longint stall_until;
     longint beats_seen;
@@ -238,6 +236,7 @@ package npa_tfm_tb_env_pkg;
       noise_amplitude = 8;
       ready_percent = 100;
       ready_force = -1;
+      ready_credit = -1;
       cycle_limit = 2_000_000;
       early_strobe_at = -1;
       forced_strobe_at = -1;
@@ -276,8 +275,6 @@ package npa_tfm_tb_env_pkg;
       for (int n = 0; n < 16; n++) strobe_wall[n] = -1;
       last_strobe_cycle = -100;
       fire_q = '0;
-      fire_cycles = 0;
-      fire_start = -1;
       trig_q = 1'b0;
       aw_done = 1'b0;
       w_done = 1'b0;
@@ -406,11 +403,10 @@ package npa_tfm_tb_env_pkg;
       end
     endfunction
 
-    // Pulser, trigger out and interrupt, every cycle while the model's timing holds
+    // Pulser, trigger out and interrupt, every cycle
     function void compare_outputs();
       logic [MaxNch-1:0] expected_fire;
       int element;
-      if (npa_tfm_model_exact(model) == 0) return;
       cycles_compared++;
       element = npa_tfm_model_fire_element(model);
       expected_fire = '0;
@@ -426,20 +422,15 @@ package npa_tfm_tb_env_pkg;
       end
     endfunction
 
-    // The echo follows each fire seen at the port. While the model's timing is
-    // open, the pulse is checked on its own against the settings.
+    // The echo follows each fire seen at the port.
     function void monitor_pulser();
       logic [MaxNch-1:0] now;
-      bit own_checks;
-      own_checks = npa_tfm_model_exact(model) == 0;
       now = vif.fire;
       if (now != '0 && fire_q == '0) begin
         longint fire_index;
         fire_element = -1;
         for (int c = 0; c < nch; c++) if (now[c]) fire_element = c;
         fire_index = strobe_wall[(cycle - FireToStrobe) % 16];
-        fire_start = cycle;
-        fire_cycles = 0;
         fires++;
         fire_cycle_log.push_back(cycle);
         if (fire_index < 0) begin
@@ -447,21 +438,6 @@ package npa_tfm_tb_env_pkg;
                          FireToStrobe));
         end else begin
           place_echo(fire_element, fire_index);
-        end
-      end
-      if (now != '0) begin
-        fire_cycles++;
-        if (own_checks && now != fire_q && fire_q != '0) fail("the firing element changed within one fire");
-      end
-      if (own_checks && now == '0 && fire_q != '0 && fire_cycles != active.fire_width) begin
-        fail($sformatf("fire lasted %0d cycles, FIRE_WIDTH %0d", fire_cycles, active.fire_width));
-      end
-      if (own_checks && fire_start >= 0) begin
-        bit expected;
-        expected = (ctrl & CtrlTrigOutEn) != 0 && cycle - fire_start < TrigOutCycles;
-        if (vif.trig_out !== expected) begin
-          fail($sformatf("trig_o %b, expected %b at %0d cycles after the fire", vif.trig_out,
-                         expected, cycle - fire_start));
         end
       end
       fire_q = now;
@@ -614,11 +590,21 @@ package npa_tfm_tb_env_pkg;
     endfunction
 
     // IMAGE STREAM SINK
+    // Committed beats of the credit gate in the next cycle, from the model's
+    // count of this cycle, its issue in this cycle and the beat taken in it
+    function int committed_next();
+      return npa_tfm_model_committed_beats(model) + npa_tfm_model_group_due(model) -
+             (step_beat ? 1 : 0);
+    endfunction
+
     task sink_loop();
       forever begin
         @(negedge vif.clk);
         if (ready_force >= 0) begin
           vif.img_tready = ready_force[0];
+        end else if (ready_credit >= 0 &&
+                     npa_tfm_model_groups_left(model) > npa_tfm_model_group_due(model)) begin
+          vif.img_tready = committed_next() >= ready_credit && $urandom_range(99) < ready_percent;
         end else if (cycle + 1 >= stall_from && cycle + 1 < stall_until) begin
           vif.img_tready = 1'b0;
         end else if (ready_percent >= 100) begin
@@ -883,7 +869,6 @@ package npa_tfm_tb_env_pkg;
         wait_cycles(16);
       end
       npa_tfm_model_settle(model);
-      if ((status & StatusArmed) == 0) npa_tfm_model_resync(model);
     endtask
 
     // Counters, error and interrupt bits, compared with the model once idle
@@ -895,7 +880,7 @@ package npa_tfm_tb_env_pkg;
       rd_model(RegIrqStatus, IrqFrameEnd | IrqDrop | IrqCommit | IrqAbortEnd | IrqError);
       rd_model(RegStatus, StatusArmed | StatusInFrame | StatusOutEmpty | 32'hFF_0000);
       rd_model(RegOvrCh);
-      if (npa_tfm_model_exact(model) != 0 && vif.irq !== 1'(npa_tfm_model_irq(model))) begin
+      if (vif.irq !== 1'(npa_tfm_model_irq(model))) begin
         fail($sformatf("irq_o %b, expected %0d", vif.irq, npa_tfm_model_irq(model)));
       end
     endtask

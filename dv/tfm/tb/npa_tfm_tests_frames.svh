@@ -188,25 +188,85 @@ task t_tfm_one_tx();
 endtask
 
 // The stream stalls through the last transmit, far longer than the FIFO holds.
+// Later frames hold the gate at its limit: TREADY rises only in cycles with 512
+// beats committed, then at random with 511 or more.
 task t_tfm_stall_last();
   grid_t g;
   int unsigned overruns;
+  longint frames_before;
   bring_up();
   g = small_grid(3);
   g.nx = 64;
   g.nz = 40;
   configure(g);
+  wr(RegIrqEnable, 'h3F);
   set_ctrl(0);
+  start_reader(12);
   arm();
   wait_fires(3);
   stall_from = cycle;
   stall_until = cycle + 30_000;
   wait_frames(1, 200_000);
   if (last_beat_cycle < stall_until) fail("the frame ended inside the stall");
+  stop_reader();
   drain();
   check_quiet_state();
   rd(RegCntOverrun, overruns);
   if (overruns == 0) fail("no trigger counted as overrun while the last shot was held by the stall");
+
+  for (int pattern = 0; pattern < 2; pattern++) begin
+    ready_credit = FifoBeats - pattern;
+    ready_percent = pattern == 0 ? 100 : 40;
+    wr(RegIrqStatus, 'h3F);
+    start_reader(12);
+    arm();
+    wait_frames(1, 200_000);
+    stop_reader();
+    drain();
+    check_quiet_state();
+  end
+  ready_percent = 100;
+
+  // The stream stops once the last group of a frame has issued at the limit,
+  // so the next frame's first group waits for beats of the frame before.
+  ready_credit = FifoBeats;
+  stall_from = cycle;
+  stall_until = cycle + 1_000_000;
+  wr(RegIrqStatus, 'h3F);
+  set_ctrl(CtrlContinuous);
+  frames_before = frames_seen;
+  arm();
+  wait_groups(1'b1);
+  wait_groups(1'b0);
+  ready_credit = -1;
+  wait_groups(1'b1);
+  wr(RegCmd, CmdDisarm);
+  wait_cycles(300);
+  if (npa_tfm_model_committed_beats(model) != FifoBeats ||
+      npa_tfm_model_groups_left(model) != g.nx * g.nz / 4) begin
+    fail($sformatf("the next frame's first group was not held: %0d beats committed, %0d groups left",
+                   npa_tfm_model_committed_beats(model), npa_tfm_model_groups_left(model)));
+  end
+  ready_credit = FifoBeats;
+  wait_groups(1'b0);
+  stall_until = cycle;
+  wait_frames_total(frames_before + 2, 200_000);
+  ready_credit = -1;
+  drain();
+  check_quiet_state();
+endtask
+
+// Until the model has groups of a last transmit left to issue, or none
+task wait_groups(bit left);
+  longint deadline;
+  deadline = cycle + 200_000;
+  while ((npa_tfm_model_groups_left(model) > 0) != left) begin
+    @(posedge vif.clk);
+    if (cycle > deadline) begin
+      fail($sformatf("no last transmit %s within 200,000 cycles", left ? "began" : "finished"));
+      return;
+    end
+  end
 endtask
 
 // A commit written in mid-frame waits for the frame boundary.

@@ -45,6 +45,28 @@ task t_tfm_abort_full();
     check_quiet_state();
     wr(RegIrqStatus, 'h3F);
   end
+
+  // Abort while the gate sits at its limit with groups in flight: TREADY rises
+  // only in cycles with 512 beats committed.
+  begin
+    longint closing_before;
+    longint deadline;
+    ready_credit = FifoBeats;
+    arm();
+    wait_fires(1);
+    deadline = cycle + 200_000;
+    while (npa_tfm_model_committed_beats(model) < FifoBeats && cycle < deadline) @(posedge vif.clk);
+    if (cycle >= deadline) fail("the credit count never reached the FIFO's 512 beats");
+    wait_cycles(20 + $urandom_range(400));
+    closing_before = closing_seen;
+    wr(RegCmd, CmdAbort);
+    ready_credit = -1;
+    wait_frames(1, 20_000);
+    drain();
+    if (closing_seen != closing_before + 1) fail("no closing beat after the abort at the credit limit");
+    rd_expect(RegCntDropped, 0);
+    check_quiet_state();
+  end
 endtask
 
 // TF1: abort count_before any beat is written: in setup, in capture, and in a later shot.
