@@ -21,10 +21,19 @@ set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
 set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 
 # ASYNCHRONOUS INPUTS
-# rst_ni asserts asynchronously. In the block it is released through the reset
-# synchronizer, whose output is timed to every clear pin. trig_i comes from
-# another instrument through a two-flop synchronizer. A unit has no trig_i.
-set_false_path -from [get_ports rst_ni]
+# rst_ni asserts asynchronously. Where the layout contains the reset
+# synchronizer (u_reset_sync), rst_ni reaches only its two flip-flops, whose
+# output is timed to every clear pin, so the port is a false path. A unit laid
+# out alone takes rst_ni from the synchronizer of the block, a clk_i register,
+# so there it keeps the input delays above and its recovery and removal checks.
+# trig_i comes from another instrument through a two-flop synchronizer. A unit
+# has no trig_i.
+if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
+  puts "layout.sdc: reset synchronizer present, rst_ni is a false path"
+  set_false_path -from [get_ports rst_ni]
+} else {
+  puts "layout.sdc: no reset synchronizer, rst_ni is timed"
+}
 foreach port [get_ports -quiet trig_i] {
   set_false_path -from $port
 }
