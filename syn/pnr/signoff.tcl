@@ -54,3 +54,19 @@ foreach corner $::env(CORNERS) {
       -format full_clock >> $paths_path
   }
 }
+
+# RESET PATHS
+# Recovery and removal from rst_ni to the clear and preset pins. Where the port
+# is a false path the report finds no path.
+set reset_path $::env(REPORTS_DIR)/signoff_reset.rpt
+set reset [open $reset_path w]
+close $reset
+foreach corner $::env(CORNERS) {
+  foreach side { max min } {
+    set reset [open $reset_path a]
+    puts $reset "== rst_ni $corner $side"
+    close $reset
+    report_checks -corner $corner -path_delay $side -from [get_ports rst_ni] \
+      -to [all_registers -async_pins] -format full_clock >> $reset_path
+  }
+}
