@@ -307,18 +307,21 @@ entries written, the timing of ``busy_o``, ``done_o`` and ``skip_o``, and
 register reads that meet the fetch.
 
 ``make BLOCK=txc synth-txc-chan`` synthesizes one channel at ``DAC_W`` 14 and
-``WAVE_DEPTH`` 4,096 with ``syn/txc_unit.sdc`` (the port budgets of the block,
-no trigger input):
+``WAVE_DEPTH`` 4,096 with ``syn/txc_unit.sdc`` (the port budgets of the block
+on every input, ``rst_ni`` included, and no trigger input). The channel takes
+``rst_ni`` from the reset synchronizer of the top, so its recovery checks are
+timed:
 
 ===================================== =======================
 Figure                                Value
 ===================================== =======================
-cells                                 4,566
-registers                             674
+cells                                 4,511
+registers                             673
 cell area                             3,432 um2
 memory                                4 x fakeram_256x64
-clock 2,600 ps, layout estimate       met, 9 ps to spare
+clock 2,600 ps, layout estimate       met, 3 ps to spare
 latest path                           window to product
+recovery from ``rst_ni``, ideal clock 2,018 ps to spare
 ===================================== =======================
 
 Synthesis trades spare time for area, so the met clock shows a small margin.

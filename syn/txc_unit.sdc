@@ -19,6 +19,6 @@ set_input_delay -min $input_delay_min -clock clk_i $data_inputs
 set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
 set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 
-# ASYNCHRONOUS INPUTS
-# rst_ni asserts asynchronously and is released through the reset synchronizer of the top.
-set_false_path -from [get_ports rst_ni]
+# RESET
+# A unit takes rst_ni from the reset synchronizer of the top, a clk_i register, so rst_ni
+# keeps the input delays above and is timed to every clear pin.
