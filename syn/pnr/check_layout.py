@@ -5,6 +5,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SIDES = ("max", "min")
+ASYNC_GROUP = "asynchronous"
 SECTIONS = ["instances", "routing"] + [f"timing {corner} {side}" for corner in CORNERS for side in SIDES]
 
 GROUP_LINE = re.compile(r"(max_delay/setup|min_delay/hold) group (\S+)")
@@ -125,21 +126,30 @@ def check(flow, name, cells):
     if violations != 0:
         failures.append(f"{violations} router DRC violations")
 
+    # Recovery and removal checks form the path group of the clear and preset
+    # pins. Every layout has registers with a clear, so the group must be there.
     worst_paths = []
     for corner in CORNERS:
         for side in SIDES:
             paths = read_timing(signoff, sections[f"timing {corner} {side}"], side)
-            kind = "setup" if side == "max" else "hold"
-            slack, group, endpoint = paths[0]
-            rows.append((f"Worst {kind} slack at {corner} (ps)", f"{slack:.1f}"))
-            worst_paths.append(f"  {corner} {kind:<5}  {slack:9.1f}  {group}: {endpoint}")
-            failures += [f"{kind} slack {slack:.1f} ps at {corner} ({path_group}: {path_end})"
-                         for slack, path_group, path_end in paths if slack < 0]
+            for reset in (False, True):
+                if reset:
+                    kind = "recovery" if side == "max" else "removal"
+                else:
+                    kind = "setup" if side == "max" else "hold"
+                chosen = [path for path in paths if (path[1] == ASYNC_GROUP) == reset]
+                if not chosen:
+                    raise ReportError(f"{signoff}: no {kind} path at {corner}")
+                slack, group, endpoint = chosen[0]
+                rows.append((f"Worst {kind} slack at {corner} (ps)", f"{slack:.1f}"))
+                worst_paths.append(f"  {corner} {kind:<8}  {slack:9.1f}  {group}: {endpoint}")
+                failures += [f"{kind} slack {slack:.1f} ps at {corner} ({path_group}: {path_end})"
+                             for slack, path_group, path_end in chosen if slack < 0]
 
     rows.append(("Result", "pass" if not failures else "FAIL"))
     width = max(len(label) for label, _ in rows)
     out = [f"{label:<{width}}  {value}" for label, value in rows]
-    out += ["", "Worst path of each corner and side"] + worst_paths
+    out += ["", "Worst path of each corner and check"] + worst_paths
     if failures:
         out += ["", "Failures"] + [f"  {failure}" for failure in failures]
     return "\n".join(out) + "\n", not failures
