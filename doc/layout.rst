@@ -81,16 +81,29 @@ Item                        Value
 ``clk_i`` period            2,600 ps
 Input delay, max and min    520 ps and 50 ps, every input but ``clk_i``
 Output delay, max and min   520 ps and 0 ps, every output
-``rst_ni``, ``trig_i``      false path from the port
+``rst_ni`` of a unit        timed as the other inputs
+``rst_ni`` of ``top``       false path from the port
+``trig_i``                  false path from the port
 ==========================  ==============================================
 
 - A unit laid out alone sees the same budgets at its ports, because its
   neighbours in the block start and end their paths at registers.
+- In the block, ``rst_ni`` asserts asynchronously and reaches only the two
+  flip-flops of the reset synchronizer (``u_reset_sync``), whose output is
+  timed to every clear pin. A unit laid out alone takes ``rst_ni`` from that
+  output, a ``clk_i`` register, and the port drives every clear pin of the
+  unit. The constraints therefore make ``rst_ni`` a false path only where the
+  design contains cells named ``u_reset_sync*``, which are the reduced tops
+  of both blocks. Synthesis and the router both evaluate that test and print
+  their choice (``layout.sdc: ...`` in ``synth/synth.log`` and in the flow's
+  ``1_synth.log``).
+- ``trig_i`` comes from another instrument through a two-flop synchronizer.
+  A unit has no ``trig_i``.
 - The reset tree is built at placement. Until then the clear and preset pins of
   every register hang on one unbuffered net, so a floorplan hook
   (``reset_pins_off.tcl``) takes recovery and removal out of the floorplan's
   timing repair, and ``reset_pins_on.tcl`` puts them back before the floorplan
-  is saved. From placement on, both are timed at both corners.
+  is saved. From placement on, both are timed and repaired at both corners.
 - There is no other timing exception.
 
 Pass criteria
@@ -102,8 +115,14 @@ on a missing file or section, a line it cannot read, or any of these:
 
 - a signal net with two or more pins and no wire,
 - a DRC violation left by the detailed router,
-- a negative setup or hold slack, in any path group (recovery and removal
-  included), at WC or BC.
+- a negative setup, hold, recovery or removal slack, in any path group, at
+  WC or BC.
+
+Recovery and removal are the checks of the path group ``asynchronous``, which
+``check_layout.py`` lists apart from setup and hold. Every layout has
+registers with a clear, so a corner without that group fails. The hook also
+writes ``signoff_reset.rpt``, the worst recovery and removal path from
+``rst_ni`` at each corner. For ``top`` it finds no path.
 
 The equivalence checks of the next section pass only on a proof. A check that
 ends without an answer within ``PNR_EQUIV_TIME_LIMIT`` (3,600 s) fails.
@@ -200,21 +219,39 @@ Results
 -------
 
 The figures below are of the RTL of this tree, laid out with the settings
-above, by ``make pnr``, except where a bullet says otherwise.
+above. The rows of ``dgen`` and ``sum`` were measured by ``make pnr-check
+PNR_LAYOUTS="dgen sum"`` and ``make pnr-equiv`` on the constraints that time
+the units' ``rst_ni``. The rows of ``top`` and ``post`` are from their own
+runs described in the bullets, made before ``rst_ni`` of a unit was timed.
 
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 Layout   Cells        Macros    Open     Router     Setup, WC   Hold, WC    Setup, BC   Hold, BC
          (synthesis)            nets     DRC        (ps)        (ps)        (ps)        (ps)
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 top      282,577      184       0        0          +175.5      +44.7       +1,240.1    +14.5
-dgen     243,425      0         0        0          +168.8      +59.8       +1,200.1    +22.3
-sum      163,469      0         0        0          +228.8      +42.5       +1,215.4    +13.8
+dgen     243,425      0         0        0          +184.2      +60.8       +1,230.5    +21.9
+sum      163,469      0         0        0          +113.9      +37.0       +1,170.6    +8.6
 post     158,710      64        0        0          +190.7      +49.9       +1,372.6    +21.0
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 
+Recovery and removal of the units laid out with ``rst_ni`` timed, from the
+path group ``asynchronous``:
+
+=======  =============  ============  =============  ============
+Layout   Recovery, WC   Removal, WC   Recovery, BC   Removal, BC
+         (ps)           (ps)          (ps)           (ps)
+=======  =============  ============  =============  ============
+dgen     +785.5         +206.4        +1,479.4       +88.2
+sum      +1,576.8       +100.0        +1,868.1       +52.2
+=======  =============  ============  =============  ============
+
 - Every layout routes every net with no router DRC violation, meets setup and
-  hold at both corners and passes ``check_layout.py``. No timing exception was
-  added.
+  hold at both corners and passes ``check_layout.py``. ``dgen`` and ``sum``
+  also meet recovery and removal at both corners, at the first attempt. No
+  timing exception was added.
+- The run of ``post`` had the false path from ``rst_ni``, which removed the
+  recovery and removal checks of its whole reset tree, so they are not yet
+  measured for ``post``.
 - ``post`` missed setup at WC by 8.1 ps before the FIR and Hilbert products
   were split, on a path from the Hilbert coefficient input into a whole
   multiply. Every multiplier pair now reads its own registered copy of its
@@ -229,13 +266,19 @@ post     158,710      64        0        0          +190.7      +49.9       +1,3
   setup path at WC now runs into the echo power register of ``npa_post``
   (+175.5 ps, against +224.7 ps in the FIR adder tree before), and the layout
   holds 846,137 instances with fill and tap cells.
-- ``dgen`` and ``sum`` were laid out again on the current RTL. Their figures
-  are the same as before, because synthesis builds the same netlists: at
-  ``NBEAM`` 4 the clamped beam index of the delay generator is the index
-  itself, and no module of ``npa_sum`` changed.
-- On 8 cores shared with other jobs at loads of 10 to 30, the units
-  took 10 to 50 minutes each. At loads of about 50, ``top`` took 1 hour
-  40 minutes with its synthesis.
+- ``dgen`` and ``sum`` were laid out again with ``rst_ni`` timed.
+  Synthesis builds the same cell counts as with the false path. The reset
+  tree of ``dgen`` reaches 1,232 clear pins with no buffer in the floorplan,
+  through 104 buffers after placement and 134 after clock tree synthesis,
+  where hold repair delays its root to meet removal. The other paths moved
+  with the new placement. At WC the worst setup slack is +184.2 ps in
+  ``dgen`` (+168.8 ps before) and +113.9 ps in ``sum`` (+228.8 ps before),
+  and the worst hold slack of ``sum`` at BC is +8.6 ps (+13.8 ps before).
+- On 8 cores shared with other jobs at loads of 5 to 22, the layout of
+  ``dgen`` took 23 minutes and that of ``sum`` 8 minutes, after synthesis. In
+  their earlier runs, at loads of 10 to 30, the units took 10 to 50 minutes
+  each. At loads of about 50, ``top`` took 1 hour 40 minutes with its
+  synthesis.
 
 The worst paths at WC, from the final report (``signoff_paths.rpt``):
 
@@ -245,26 +288,33 @@ Layout   Check       Start                                       End
 top      setup       ``u_post.q_square_q[0]``                    ``u_post.power_q[42]``
 top      hold        ``u_post.u_hilbert.side_q[4][16]``          ``u_post.u_hilbert.side_q[5][16]``
 dgen     setup       ``slot_tag_i`` (input port)                 ``knot_rd_beam_q[0]``
-dgen     hold        ``g_lane[62].u_lane.delay16_q[2]``          ``g_lane[62].u_lane.phase_q[2]``
-sum      setup       ``win_i`` (input port)                      ``g_lane[34].u_lane.tap_product_q[0][26]``
-sum      hold        ``wsum_q[49]``                              ``wsum_q[66]``
+dgen     hold        ``knot_rd_beam_q[0]``                       ``capture_beam_q[0][0]``
+dgen     recovery    ``rst_ni`` (input port)                     ``g_lane[58].u_lane.hold_sel_q[0]``
+dgen     removal     ``rst_ni`` (input port)                     ``g_lane[38].u_lane.hold_sel_q[1]``
+sum      setup       ``win_i`` (input port)                      ``g_lane[9].u_lane.tap_product_q[2][29]``
+sum      hold        ``weight_q[55]``                            ``weight_q[695]``
+sum      recovery    ``rst_ni`` (input port)                     ``tag_q[9][6]``
+sum      removal     ``rst_ni`` (input port)                     ``tag_q[9][25]``
 post     setup       ``u_fir.tree_q[53][0]``                     ``u_fir.tree_q[58][41]``
 post     hold        ``u_hilbert.side_q[0][18]``                 ``u_hilbert.side_q[1][18]``
 =======  ==========  ==========================================  ================================================
 
 At BC the worst setup paths end at a write enable of an output FIFO macro
-(``top``), ``st1_depth_q[7]`` (``dgen``),
-``g_lane[15].u_lane.tap_product_q[2][30]`` (``sum``) and ``u_tcg.gain_q[14]``
+(``top``), ``st1_depth_q[16]`` (``dgen``),
+``g_lane[9].u_lane.tap_product_q[2][29]`` (``sum``) and ``u_tcg.gain_q[14]``
 (``post``). The worst hold paths at BC end at a data pin of a delay RAM macro
-(``top``), ``st2_center_q[10]``, ``g_lane[30].u_lane.weight_q[12]`` and
+(``top``), ``g_lane[53].u_lane.phase_q[3]``, ``weight_q[974]`` and
 ``u_hilbert.side_q[6][10]``.
 
 Equivalence results:
 
-- The routed netlists of ``post``, ``dgen`` and ``sum`` are proved equal to
-  their RTL in one step with every x required to agree, in 13, 11 and 20
-  minutes of wall time on the loaded machine. Each was also proved with its x
-  taken as open.
+- The routed netlists of ``dgen`` and ``sum`` with ``rst_ni`` timed are
+  proved equal to their RTL in one step with every x required to agree, in
+  162 s (5.8 GB) and 182 s (3.8 GB) of wall time.
+- The routed netlist of ``post`` is proved equal to its RTL in the same way,
+  in 13 minutes of wall time on the loaded machine. It, and the earlier
+  netlists of ``dgen`` and ``sum``, were also proved with the x taken as
+  open. That proof was not run on the new netlists of ``dgen`` and ``sum``.
 - The routed netlist of ``top`` on this RTL is proved equal to
   ``sync_true.v`` register by register in 104 s (1.7 GB).
 - The first step of ``top``, ``sync_true.v`` against the RTL with every x
@@ -428,29 +478,51 @@ Results of the TFM engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below are of the RTL of this tree, measured by ``make pnr-check
-BLOCK=tfm`` and ``make pnr-equiv BLOCK=tfm`` for each layout, with up to three layouts at a
-time on 8 cores shared with other jobs at loads of 25 to 60.
+BLOCK=tfm`` and ``make pnr-equiv BLOCK=tfm`` for each layout, with up to three
+layouts at a time on 8 cores shared with other jobs. The five units ran on the
+constraints that time their ``rst_ni``, at loads of 5 to 22. The row of
+``top`` is from its own run, at loads of 25 to 60, in which ``rst_ni`` was a
+false path as it is now.
 
 ============  ===========  ======  =====  ======  =========  =========  =========  =========
 Layout        Cells        Macros  Open   Router  Setup, WC  Hold, WC   Setup, BC  Hold, BC
               (synthesis)          nets   DRC     (ps)       (ps)       (ps)       (ps)
 ============  ===========  ======  =====  ======  =========  =========  =========  =========
 top           284,352      92      0      0       +331.8     +42.3      +1,299.6   +8.9
-dgen          100,442      0       0      0       +192.5     +45.6      +1,195.1   +16.1
-sum           125,060      0       0      0       +689.9     +39.7      +1,679.5   +21.4
-capture_lane  9,318        2       0      0       +461.4     +58.8      +1,305.1   +26.0
-accum         3,507        48      0      0       +96.4      +83.1      +1,147.1   +15.7
-out           10,486       16      0      0       +252.1     +59.9      +1,212.3   +26.5
+dgen          100,442      0       0      0       +143.1     +46.1      +1,166.7   +19.4
+sum           125,060      0       0      0       +702.6     +42.7      +1,677.4   +18.7
+capture_lane  9,318        2       0      0       +485.4     +57.7      +1,311.7   +21.5
+accum         3,507        48      0      0       +193.7     +91.7      +1,054.5   +19.3
+out           10,529       16      0      0       +344.4     +54.6      +1,252.2   +25.1
 ============  ===========  ======  =====  ======  =========  =========  =========  =========
+
+Recovery and removal of the units, from the path group ``asynchronous``:
+
+============  =============  ============  =============  ============
+Layout        Recovery, WC   Removal, WC   Recovery, BC   Removal, BC
+              (ps)           (ps)          (ps)           (ps)
+============  =============  ============  =============  ============
+dgen          +1,495.5       +188.8        +1,817.0       +102.1
+sum           +1,937.9       +140.8        +2,032.0       +73.6
+capture_lane  +1,993.7       +71.3         +2,054.1       +50.8
+accum         +1,534.7       +360.3        +1,825.6       +171.0
+out           +1,821.6       +140.9        +1,964.2       +84.5
+============  =============  ============  =============  ============
 
 - The reduced engine and each of the five units route every net with no
   router DRC violation, meet setup and hold at both corners and pass
-  ``check_layout.py`` at the first attempt. No timing exception was added. Every port has its own minimum and
-  maximum delay from ``layout.sdc``, and the two false paths are those of
-  ``rst_ni`` and ``trig_i`` given there.
+  ``check_layout.py`` at the first attempt. The units also meet recovery and
+  removal at both corners. No timing exception was added. Every port has its
+  own minimum and maximum delay from ``layout.sdc``. The false paths are those
+  of ``trig_i`` and of ``rst_ni`` in ``top``.
+- Synthesis gives the same cell counts as with the false path from
+  ``rst_ni``, except that ``out`` grows from 10,486 to 10,529 cells.
 - The image memory unit is mostly macros. Its 48 macros and their halos set
-  the die, so the layout holds 640,800 instances, nearly all of them fill and
+  the die, so the layout holds 641,116 instances, nearly all of them fill and
   tap cells.
+- The layouts of the units took 208 s (``capture_lane``), 219 s (``out``),
+  295 s (``accum``), 722 s (``dgen``) and 936 s (``sum``) of wall time after
+  synthesis.
 
 The worst paths at WC, from the final report (``signoff_paths.rpt``):
 
@@ -459,21 +531,22 @@ Layout        Check   Start                                         End
 ============  ======  ============================================  ==========================================
 top           setup   ``u_out.square_q[1][2]``                      ``u_out.radicand_q[47]``
 top           hold    capture lane 1, ``inphase_tree_q[1][12]``     capture lane 1, ``inphase_tree_q[2][12]``
-dgen          setup   ``cfg_i`` (input port)                        ``x_lead_q[24]``
-dgen          hold    ``sum_phase_q[14]``                           ``sum_phase_q[270]``
+dgen          setup   ``proc_abort_i`` (input port)                 ``g_pipe[0].u_pipe.x_sq_q[31]``
+dgen          hold    ``line_q[3][3]``                              ``line_q[4][3]``
 sum           setup   ``tx_weight_q[2]``                            ``tx_prod_q_q[31]``
-sum           hold    ``win_i`` (input port)                        ``g_lane[28].u_lane.window_q[42]``
+sum           hold    ``g_lane[8].u_lane.active_q[1]``              ``g_lane[8].u_lane.active_q[2]``
 capture_lane  setup   ``trim_mul_valid_i`` (input port)             ``u_trim.dc_q[31]``
-capture_lane  hold    ``inphase_tree_q[1][4]``                      ``inphase_tree_q[2][4]``
-accum         setup   ``in_q_i`` (input port)                       ``sum_q_q[3][22]``
-accum         hold    ``group_row_q[5]``                            address pin of an image memory macro
+capture_lane  hold    ``rd_index_i`` (input port)                   address pin of an A-scan bank macro
+accum         setup   ``in_i_i`` (input port)                       ``sum_i_q[3][27]``
+accum         hold    ``held_i_q[1][3]``                            ``held_i_q[1][3]``
 out           setup   ``out_shift_i`` (input port)                  ``rounded_q[27]``
-out           hold    ``low_q[1][11]``                              ``square_q[1][11]``
+out           hold    ``low_q[1][0]``                               ``square_q[1][0]``
 ============  ======  ============================================  ==========================================
 
 - The receive-weight product no longer shows among the worst paths of
-  ``sum``. Its latest path is the transmit weight product, with 689.9 ps to
+  ``sum``. Its latest path is the transmit weight product, with 702.6 ps to
   spare at WC.
+- The worst recovery and removal paths of every unit start at ``rst_ni``.
 - The abort no longer reaches the macro enables of ``accum`` (the unit's
   enables come from the read and write registers alone), and its latest path
   is the input pixel into the four-pixel sums.
@@ -484,16 +557,17 @@ agree:
 ============  =====================  ==========  =======
 Layout        Verdict                Wall time   Memory
 ============  =====================  ==========  =======
-dgen          EQUIVALENT (exit 0)    789 s       2.5 GB
-sum           EQUIVALENT (exit 0)    285 s       2.9 GB
-capture_lane  EQUIVALENT (exit 0)    303 s       0.6 GB
-accum         EQUIVALENT (exit 0)    20 s        0.4 GB
-out           EQUIVALENT (exit 0)    53 s        0.5 GB
+dgen          EQUIVALENT (exit 0)    124 s       2.4 GB
+sum           EQUIVALENT (exit 0)    121 s       3.0 GB
+capture_lane  EQUIVALENT (exit 0)    51 s        0.6 GB
+accum         EQUIVALENT (exit 0)    6 s         0.4 GB
+out           EQUIVALENT (exit 0)    7 s         0.5 GB
 top           EQUIVALENT (exit 0)    2,484 s     7.8 GB
 ============  =====================  ==========  =======
 
 The macros of ``capture_lane``, ``accum`` and ``out`` are compared at their
-pins.
+pins. The units' rows are of their layouts with ``rst_ni`` timed, and the row
+of ``top`` is from its own run.
 
 For the reduced engine (``top``) the table gives the proof of ``sync_true.v``,
 the routed netlist with its two reset-synchronizer flip-flops storing their
