@@ -607,6 +607,12 @@ the entry. The abort travels down the
 pipeline behind earlier shots, which complete normally. The block disarms and
 ``IRQ.ABORT_END`` is raised when the sequencer is idle again.
 
+The pulses of a shot that has fired still come after an abort or the watchdog
+has ended it. To keep them, an arm acted on before cycle t_F + TX_WINDOW of a
+shot that fired in cycle t_F < x and was ended by an abort or the watchdog acted
+on in cycle x (x = w for the watchdog) waits, and takes effect in cycle
+t_F + TX_WINDOW. No later shot can then fire while its pulses are due.
+
 Registers
 ---------
 
@@ -654,7 +660,8 @@ CMD ARM, DISARM, ABORT     acted on in cycle h + 2, where a trigger is
                            ignored and the internal timer starts; STATUS
                            shows the result from h + 3. An ARM that finds a
                            shot in progress waits for the sequencer to be
-                           idle.
+                           idle, and an ARM after an aborted shot waits
+                           for its pulses (`Shots and sweeps`_).
 CMD SWAP, COMMIT           pending from h + 2, applied in cycle c, values
                            from c + 1
 W1C bits                   clear from h + 2; an event in cycle h + 1 leaves
@@ -899,6 +906,7 @@ law or sequence access and the live configuration   checked against the configur
                                                     whose data is still to come, or a register
                                                     access
 ARM while a shot of a disarm is finishing           the arm takes effect when the sequencer is idle
+ARM within TX_WINDOW of an aborted shot's fire      the arm takes effect in cycle t_F + TX_WINDOW
 trigger and ``CMD.DISARM`` together                 disarm first, the trigger is ignored
 two triggers held during a commit                   the first is held, the second is an overrun
 =================================================== ================================================
