@@ -869,7 +869,9 @@ trigger while a shot is busy                    ``CNT_OVERRUN`` + 1, IRQ.OVERRUN
 strobe fewer than ``CPS`` cycles after the last ERR.STROBE; records keep their length and
                                                 framing, their content is not specified, and
                                                 neither is the DC estimate of any channel from
-                                                then on until a reset
+                                                then on until a reset. Shots can then fire
+                                                closer than T_PRF_MIN, and the pulses of
+                                                shots whose window is open are not specified
 no strobe in ``WDOG`` + 1 cycles of a shot      as ``CMD.ABORT``, ERR.WDOG
 entry with a law in a bank that is not allowed  skipped, ERR.SKIP_BANK, ``CNT_SKIPPED``
 entry with tx and rx laws in different banks    skipped, ERR.SKIP_SPLIT, ``CNT_SKIPPED``
