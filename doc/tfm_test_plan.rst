@@ -157,6 +157,20 @@ t_tfm_stall_last      a 30,000-cycle stall during the last transmit of a 64 x 40
                       second one's first group waits at the limit; status and
                       counters read every 0 to 12 cycles, every interrupt
                       enabled
+t_tfm_slow_stream     continuous frames of one transmit on a 256 x 16 grid at
+                      TREADY duties of 10, 22, 25, 26 and 50%, then of two
+                      transmits on 128 x 20 at 20%, each run disarmed in
+                      mid-frame; a 2,600-cycle stall fills the FIFO in the
+                      first frame's last transmit, and in every other run
+                      beats leave only at the limit over that transmit's last
+                      eight groups and then none until the next frame's last
+                      transmit has begun, so its first group waits behind the
+                      frame before; every run must hold the gate at its limit
+                      and one must hold a first group; then an abort with the
+                      FIFO full and a frame armed while the closing beat
+                      waits, whose first group is held with 513 and then 512
+                      beats committed; status and counters read every 0 to 12
+                      cycles
 t_tfm_commit_in_frame a commit written in mid-frame stays pending, the frame
                       finishes on the old settings and the next uses the new
 t_tfm_reset_alone     every register and table back at its reset value after a

@@ -20,6 +20,7 @@ package npa_tfm_tb_tests_pkg;
         "t_tfm_overrun": t_tfm_overrun();
         "t_tfm_one_tx": t_tfm_one_tx();
         "t_tfm_stall_last": t_tfm_stall_last();
+        "t_tfm_slow_stream": t_tfm_slow_stream();
         "t_tfm_commit_in_frame": t_tfm_commit_in_frame();
         "t_tfm_reset_alone": t_tfm_reset_alone();
         "t_tfm_reset_traffic": t_tfm_reset_traffic();

@@ -256,6 +256,144 @@ task t_tfm_stall_last();
   check_quiet_state();
 endtask
 
+longint gate_held;         // cycles in which a group waits at the limit
+longint first_group_held;  // of those, cycles before a frame's first group
+
+// Continuous frames on a slow stream. TREADY runs at a duty near the pixel
+// issue rate of one beat in four cycles, so the FIFO stays near full across
+// frame boundaries and DISARM meets a frame held at the gate.
+task t_tfm_slow_stream();
+  grid_t g;
+  int percent[5] = '{10, 22, 25, 26, 50};
+  bring_up();
+  fork
+    watch_gate();
+  join_none
+  g = small_grid(1);
+  g.nx = 256;
+  g.nz = 16;
+  configure(g);
+  for (int pass = 0; pass < 5; pass++) begin
+    slow_frames(percent[pass], percent[pass] > 20 && percent[pass] < 30 ? 2 : 1, pass % 2 == 0);
+  end
+
+  g = small_grid(2);
+  g.nx = 128;
+  g.nz = 20;
+  configure(g);
+  slow_frames(20, 3, 1'b1);
+  if (first_group_held == 0) fail("no frame's first group waited at the gate behind the frame before");
+
+  abort_closing_rearm();
+endtask
+
+task watch_gate();
+  forever begin
+    int left;
+    @(posedge vif.clk);
+    left = npa_tfm_model_groups_left(model);
+    if (left > 0 && npa_tfm_model_committed_beats(model) >= FifoBeats) begin
+      gate_held++;
+      if (left == active.nx * active.nz / 4) first_group_held++;
+    end
+  end
+endtask
+
+// A continuous run at the given duty, disarmed after count frames have left.
+// A stall early in the first frame's last transmit fills the FIFO. With
+// boundary set, beats leave only at the limit while that transmit's last eight
+// groups issue, and then none until the next frame's last transmit has begun.
+task slow_frames(int percent, int count, bit boundary);
+  longint frames_before;
+  longint held_before;
+  longint first_before;
+  frames_before = frames_seen;
+  held_before = gate_held;
+  first_before = first_group_held;
+  ready_percent = percent;
+  set_ctrl(CtrlContinuous | ($urandom_range(1) ? CtrlTrigOutEn : 0));
+  start_reader(12);
+  arm();
+
+  wait_groups(1'b1);
+  stall_from = cycle + 100 + $urandom_range(400);
+  stall_until = stall_from + 2600;
+  if (boundary) begin
+    while (npa_tfm_model_groups_left(model) > 8) @(posedge vif.clk);
+    ready_credit = FifoBeats;
+    stall_from = cycle;
+    stall_until = cycle + 1_000_000;
+    wait_groups(1'b0);
+    ready_credit = -1;
+    wait_groups(1'b1);
+    wait_cycles(100 + $urandom_range(300));
+    stall_until = cycle;
+  end
+
+  wait_frames_total(frames_before + count, 400_000);
+  wr(RegCmd, CmdDisarm);
+  stop_reader();
+  drain();
+  check_quiet_state();
+  $display("%s: duty %0d%%: %0d cycles held at the gate, %0d of them before a first group", test_name,
+           percent, gate_held - held_before, first_group_held - first_before);
+  if (gate_held == held_before) fail($sformatf("the gate never reached its limit at a duty of %0d%%", percent));
+endtask
+
+// Abort with the stream stalled and the FIFO full, then a frame armed while the
+// closing beat still waits in its slot. Its first group is held with 513 beats
+// committed, and again with 512 after one beat has left. irq_o shows the frame
+// end, so the cycle of its last beat's write is compared.
+task abort_closing_rearm();
+  grid_t g;
+  longint frames_before;
+  longint closing_before;
+  g = small_grid(1);
+  g.nx = 256;
+  g.nz = 16;
+  g.length = 64;
+  g.start = 0;
+  configure(g);
+  set_ctrl(0);
+  frames_before = frames_seen;
+  closing_before = closing_seen;
+  ready_force = 0;
+  start_reader(12);
+  arm();
+  wait_fires(1);
+  wait_cycles(6000);
+  wr(RegCmd, CmdAbort);
+  wait_cycles(50);
+  wr(RegIrqStatus, 'h3F);
+  wr(RegIrqEnable, IrqFrameEnd);
+  arm();
+  wait_fires(1);
+  wait_cycles(3000);
+  if (npa_tfm_model_committed_beats(model) != FifoBeats + 1 ||
+      npa_tfm_model_groups_left(model) != g.nx * g.nz / 4) begin
+    fail($sformatf("case not reached: %0d beats committed and %0d groups left, expected 513 and all",
+                   npa_tfm_model_committed_beats(model), npa_tfm_model_groups_left(model)));
+  end
+  ready_force = 1;
+  wait_cycles(1);
+  ready_force = 0;
+  wait_cycles(300);
+  if (npa_tfm_model_groups_left(model) != g.nx * g.nz / 4) begin
+    fail("case not reached: a group issued before the closing beat left");
+  end
+  ready_force = -1;
+  ready_percent = 15;
+  wait_cycles(3000);
+  ready_percent = 100;
+  wait_frames_total(frames_before + 2, 40_000);
+  stop_reader();
+  drain();
+  if (closing_seen != closing_before + 1) fail("no closing beat ahead of the re-armed frame");
+  rd_expect(RegCntDropped, 0);
+  check_quiet_state();
+  wr(RegIrqEnable, 0);
+endtask
+
 // Until the model has groups of a last transmit left to issue, or none
 task wait_groups(bit left);
   longint deadline;

@@ -16,8 +16,9 @@ TB_TIME_LIMIT ?= 1200
 # Tests and their fixed seeds. The throughput test runs full-size shots, which
 # only Verilator runs within the time limit.
 TB_TESTS ?= t_tfm_regs t_tfm_random t_tfm_backpressure t_tfm_errors t_tfm_overrun \
-                t_tfm_one_tx t_tfm_stall_last t_tfm_commit_in_frame t_tfm_reset_alone \
-                t_tfm_reset_traffic t_tfm_reset_first t_tfm_random_init t_tfm_abort_full \
+                t_tfm_one_tx t_tfm_stall_last t_tfm_slow_stream t_tfm_commit_in_frame \
+                t_tfm_reset_alone t_tfm_reset_traffic t_tfm_reset_first t_tfm_random_init \
+                t_tfm_abort_full \
                 t_tfm_abort_drop t_tfm_abort_process t_tfm_abort_last_beat \
                 t_tfm_period_narrow t_tfm_period_wide t_tfm_commit_check \
                 t_tfm_full_scale t_tfm_wdog t_tfm_read_before t_tfm_read_last t_tfm_phase_limit \
