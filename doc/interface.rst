@@ -112,7 +112,8 @@ A shot runs as follows.
    t_F + T_TX + tx_delay(i) + PULSE_WIDTH - 1, where tx_delay comes from the
    transmit law. Nothing fires in cycle t_F + T_TX + TX_WINDOW or later. A pulse
    that would reach past that is cut and ``ERR.TX_CUT`` is set. A channel whose
-   ``TX_EN`` bit is clear does not fire.
+   ``TX_EN`` bit is clear does not fire. The pulses of a shot go on while later
+   shots fire, and a channel fires in every cycle in which any shot fires it.
    An abort or the watchdog does not stop the pulses of a shot that has fired.
 #. ``trig_o`` is high in cycles t_F + T_TX to t_F + T_TX + 15 when
    ``CTRL.TRIG_OUT_EN`` is set in cycle t_F + 1. The testbench uses it to find F.
@@ -122,7 +123,10 @@ A shot runs as follows.
    samples that only feed the filters.
 #. The shot stays busy until cycle t_last + ``NBEAM`` - 1, where t_last is the
    cycle of the strobe with W = F + S + L + R - 1 + D_MIN. A trigger in cycle
-   t_last + ``NBEAM`` or later is accepted.
+   t_last + ``NBEAM`` or later is accepted. After a strobe that came early
+   (ERR.STROBE), a sample is formed for beam 0 no sooner than ``NBEAM`` cycles
+   after the sample before it, and the shot stays busy until the cycle before
+   sample L + R - 1 is formed for beam ``NBEAM`` - 1.
 
 The shortest trigger period at which no trigger is lost is therefore
 
@@ -910,5 +914,6 @@ law or sequence access and the live configuration   checked against the configur
 ARM while a shot of a disarm is finishing           the arm takes effect when the sequencer is idle
 ARM within TX_WINDOW of an aborted shot's fire      the arm takes effect in cycle t_F + TX_WINDOW
 trigger and ``CMD.DISARM`` together                 disarm first, the trigger is ignored
+pulses of two shots on one channel in one cycle     the channel fires
 two triggers held during a commit                   the first is held, the second is an overrun
 =================================================== ================================================
