@@ -305,7 +305,7 @@ CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096.
 | Image error against a double-precision TFM of the same algorithm, worst of 8 scenes | 66 dB below full scale RMS | 91.7 dB; 93.1 dB in the corner | `make test BLOCK=tfm` (tfm-scene-test) |
 | Image error against a double-precision TFM with `scipy.signal.hilbert` | none stated, for information | 75.1 dB worst; 75.3 dB in the corner | `make test BLOCK=tfm` (tfm-scene-test) |
 | Location: the largest pixel within two pixels of a point reflector is the one nearest to it on every frame, 66 point reflectors in 8 scenes placed at seeded offsets of up to 0.45 pixel from a pixel centre in both axes, 48 of them from 5 to 60 mm under and beside the array at 5,900 and 3,240 m/s | 95% of point reflectors | 58 of 66 (87.9%), missed; the double-precision reference misses the same 8; 18 of 18 in the corner | `make test BLOCK=tfm` (tfm-scene-test) |
-| Image stream, `fire_o`, `trig_o` and `irq_o` against the C++ model every cycle, and every register read | bit for bit | equal in every test and scene at both builds, but for the outputs and status while the output FIFO is within 8 beats of full (see Known issues) | `make test BLOCK=tfm` |
+| Image stream, `fire_o`, `trig_o` and `irq_o` against the C++ model every cycle, and every register read | bit for bit | equal in every test and scene at both builds, also while the output credit gate holds at its limit (`t_tfm_stall_last`, `t_tfm_abort_full`, `t_tfm_slow_stream`) | `make test BLOCK=tfm` |
 | Read position of every pair against double-precision geometry | within 1/32 + 1/128 = 0.0391 sample | 0.0322 sample worst, 637,056 pairs at the default build, 566,656 on small grids | `make test BLOCK=tfm` (unit-tfm-dgen) |
 | Frame of 64 transmits, 256 x 256 grid, M = 2, L = 2,048, S = 0 | 64 x (8,192 + 65,536 + 1,024) = 4,784,128 cycles | 4,734,976 cycles (73,984 a shot); frames of 1 and 3 transmits take 73,951 and 221,919 cycles | `make test BLOCK=tfm` (t_tfm_throughput) |
 | Shots at the shortest shot period, narrow grid (NX < M(NCH - 1) + 1) and 256 x 256 | no trigger lost | none lost; shots of 944 and 66,084 cycles against T_SHOT_MIN of 947 and 66,086 | `make test BLOCK=tfm` (t_tfm_period_narrow, t_tfm_period_wide) |
@@ -468,12 +468,6 @@ hang.
   (55 of 66) and square pixels (57 of 66) were tried and not kept. A soft
   aperture edge would remove the first kind. The corner build places 18 of 18.
   `doc/tfm_harness.rst` lists each miss.
-- The specification does not give the cycle in which the output FIFO's credit
-  gate pauses pixel issue. While the FIFO is within 8 beats of full, the
-  testbench stops comparing outputs, status and counters with the model until
-  the engine is idle and disarmed, and checks the fire width, one firing
-  element and `trig_o` on their own. This affects `t_tfm_stall_last`,
-  `t_tfm_abort_full` and the stall windows of `t_tfm_backpressure`.
 - Six line and branch points are not reached, each listed in
   `doc/coverage.rst`, and the coverage run leaves out `t_tfm_throughput`, whose
   full-size shots are too slow with the counters on.
