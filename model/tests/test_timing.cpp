@@ -600,6 +600,49 @@ void test_swap_empty() {
   CHECK_EQ(bench.read_at(bench.next_cycle, NPA_CNT_SHOTS), 0u);
 }
 
+// OVERLAPPING SHOT WINDOWS
+// Each shot gives its own pulses and its own TX_CUT in t_F + 2, while the windows of earlier
+// shots are still open. Channel 2 has TX_EN clear in both laws.
+void test_tx_overlap() {
+  Bench bench;
+  bench.write(NPA_LAW_TXAP(0, 0), NPA_TXAP(1500, 1, 0));
+  bench.write(NPA_LAW_TXAP(0, 1), NPA_TXAP(4000, 1, 0));
+  bench.write(NPA_LAW_TXAP(1, 0), NPA_TXAP(10, 1, 0));
+  bench.write(NPA_LAW_TXAP(1, 1), NPA_TXAP(4093, 1, 0));
+  bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
+  bench.write(NPA_SEQ(0, 1), NPA_SEQ_ENTRY(1, 0));
+  bench.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 2));
+  bench.write(NPA_CMD, NPA_CMD_SWAP);
+  bench.write(NPA_CMD, NPA_CMD_ARM);
+  bench.strobes(2);
+
+  const int expected_start[2][2] = {{1502, 4002}, {12, 4095}};
+  const int expected_width[2][2] = {{8, 8}, {8, 3}};
+  int64_t previous = 0;
+  for (int shot = 0; shot < 4; shot++) {
+    const int64_t fire = bench.next_cycle;
+    bench.strobe();
+    CHECK_EQ(bench.model.fire(), shot % 2);
+    if (shot > 0) CHECK(fire - previous < 4096);
+    int start = 0;
+    int width = 0;
+    for (int i = 0; i < 2; i++) {
+      CHECK(bench.model.fire_times(i, &start, &width));
+      CHECK_EQ(start, expected_start[shot % 2][i]);
+      CHECK_EQ(width, expected_width[shot % 2][i]);
+    }
+    CHECK(!bench.model.fire_times(2, &start, &width));
+
+    // the bit read in t_F + 1 also shows that the previous clear took
+    const uint32_t cut = shot % 2 ? NPA_ERR_TX_CUT : 0u;
+    CHECK_EQ(bench.read_at(fire + 1, NPA_ERR) & NPA_ERR_TX_CUT, 0u);
+    CHECK_EQ(bench.read_at(fire + 2, NPA_ERR) & NPA_ERR_TX_CUT, cut);
+    bench.write_at(fire + 3, NPA_ERR, NPA_ERR_TX_CUT);
+    previous = fire;
+    while (bench.model.shot_active()) bench.strobe();
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -614,5 +657,6 @@ int main() {
   test_refusals();
   test_abort_tail();
   test_swap_empty();
+  test_tx_overlap();
   return check::finish("test_timing");
 }
