@@ -27,9 +27,12 @@ virtual interface, so the same sources run in the simulator and in Verilator.
   raise the overrange bit. Every accepted strobe also goes to the model.
 - One monitor samples all outputs at each rising edge in a fixed order. A rise
   of ``trig_o`` marks a shot fired on the strobe ``T_TX`` cycles earlier, and
-  the model is told of it before the strobe of that edge. Every ``fire_o``
-  bit is compared in every cycle with the pulse that the model predicts, and
-  that pulse is checked against the transmit law that the testbench wrote.
+  the model is told of it before the strobe of that edge. The model's pulse
+  of each channel is checked against the transmit law that the testbench
+  wrote and kept until its last cycle has passed. Shot windows overlap at
+  ``T_PRF_MIN``, so every ``fire_o`` bit is compared in every cycle with the
+  union of the pulses of all shots whose window is still open, and a pulse
+  outside the window of every shot is an error.
 - Both stream sinks drive TREADY at random with a per-test duty and can stall
   for a given number of cycles. The record scoreboard keeps one state per beam,
   checks the framing (START, TLAST, no beat between a closing beat and the next
@@ -38,8 +41,8 @@ virtual interface, so the same sources run in the simulator and in Verilator.
   beat, and for a truncated record compares the delivered prefix and COUNT.
   The gate scoreboard assembles eight-beat results per beam, skips results
   dropped at a full gate FIFO by matching ENTRY and LAW in beat 0, and compares
-  every beat. TRUNC in beat 0 of a gate result is checked against whether its
-  record lost data beats.
+  every beat. TRUNC in beat 0 of a gate result must equal TRUNC in the closing
+  beat of its record, for aborted records too.
 - Every test has a cycle budget, and exceeding it is fatal. At the end the
   streams are drained and every counter is compared with the scoreboards:
   records delivered, truncated and lost, gate results delivered and dropped,

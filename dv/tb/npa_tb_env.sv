@@ -72,14 +72,16 @@ package npa_tb_env_pkg;
     int wall_next;
     bit shot_valid;
     int shot_f;
-    longint shot_fire_cycle;
     int fires_seen;
     longint fire_cycles[$];
     int fire_entries[$];
     bit trig_prev;
     int trig_len;
-    longint fire_from[MaxNch];
-    longint fire_to[MaxNch];
+    longint fire_from[MaxNch][$];  // pulse windows of every shot still open, per channel
+    longint fire_to[MaxNch][$];
+    longint fire_shot[MaxNch][$];  // fire cycle of the shot each pulse belongs to
+    longint shot_windows[$];  // fire cycles of the shots whose window is open
+    int shot_windows_max;  // most shot windows open at once
     int fire_errors;
     int fire_pulses;
     logic [MaxNch-1:0] fire_prev;
@@ -165,6 +167,7 @@ package npa_tb_env_pkg;
         ovr_next[ch] = 1'b0;
       end
       fires_seen = 0;
+      shot_windows_max = 0;
       fire_errors = 0;
       fire_pulses = 0;
       rec_duty = 100;
@@ -211,7 +214,6 @@ package npa_tb_env_pkg;
       wall_next = 0;
       shot_valid = 1'b0;
       shot_f = 0;
-      shot_fire_cycle = 0;
       last_strobe_cycle = -1000;
       trig_prev = 1'b0;
       trig_len = 0;
@@ -219,9 +221,11 @@ package npa_tb_env_pkg;
       gate_hold = 1'b0;
       fire_prev = '0;
       for (int ch = 0; ch < MaxNch; ch++) begin
-        fire_from[ch] = 1;
-        fire_to[ch]   = 0;
+        fire_from[ch].delete();
+        fire_to[ch].delete();
+        fire_shot[ch].delete();
       end
+      shot_windows.delete();
       active_table = 0;
       shadow_start = filter_roll;
       shadow_norm = norm_default;
@@ -307,7 +311,6 @@ package npa_tb_env_pkg;
     function void monitor_cycle();
       int adc_values  [128];
       int ovr_values  [128];
-      bit expect_fire;
 
       if ($isunknown(
               {
@@ -344,27 +347,7 @@ package npa_tb_env_pkg;
       end
       trig_prev = vif.trig_out;
 
-      for (int ch = 0; ch < nch; ch++) begin
-        expect_fire = (cycle >= fire_from[ch]) && (cycle <= fire_to[ch]);
-        if (vif.fire[ch] !== expect_fire) begin
-          fire_errors++;
-          if (fire_errors <= 8) begin
-            npa_log::error($sformatf(
-                           "cycle %0d: fire_o[%0d] is %b, expected %b (shot fired in cycle %0d, pulse expected %0d..%0d after it)",
-                           cycle,
-                           ch,
-                           vif.fire[ch],
-                           expect_fire,
-                           shot_fire_cycle,
-                           fire_from[ch] - shot_fire_cycle,
-                           fire_to[ch] - shot_fire_cycle
-                           ));
-          end
-        end
-        if (vif.fire[ch] && shot_valid && cycle >= shot_fire_cycle + TxLat + TxWindow) begin
-          npa_log::error($sformatf("cycle %0d: fire_o[%0d] outside the shot window", cycle, ch));
-        end
-      end
+      check_fire();
       fire_pulses += $countones(vif.fire & ~fire_prev);
       fire_prev = vif.fire;
 
@@ -416,8 +399,9 @@ package npa_tb_env_pkg;
     function void on_trig_out();
       longint fire_cycle;
       int entry;
-      int start;
-      int width;
+      int start[MaxNch];
+      int width[MaxNch];
+      bit pulse[MaxNch];
       fire_cycle = cycle - TxLat;
       if (last_strobe_cycle != fire_cycle) begin
         npa_log::error($sformatf(
@@ -429,7 +413,6 @@ package npa_tb_env_pkg;
       end
       shot_valid = 1'b1;
       shot_f = wall_next - 1;
-      shot_fire_cycle = fire_cycle;
       entry = npa_model_fire(model);
       fires_seen++;
       fire_cycles.push_back(fire_cycle);
@@ -440,47 +423,114 @@ package npa_tb_env_pkg;
       end else begin
         build_scene(entry);
       end
+
+      // PULSES OF THIS SHOT
+      shot_windows.push_back(fire_cycle);
+      if (shot_windows.size() > shot_windows_max) shot_windows_max = shot_windows.size();
       for (int ch = 0; ch < nch; ch++) begin
-        if (npa_model_fire_times(model, ch, start, width) != 0) begin
-          fire_from[ch] = fire_cycle + start;
-          fire_to[ch]   = fire_cycle + start + width - 1;
-        end else begin
-          fire_from[ch] = 1;
-          fire_to[ch]   = 0;
+        pulse[ch] = (npa_model_fire_times(model, ch, start[ch], width[ch]) != 0);
+        if (pulse[ch] && width[ch] > 0) begin
+          fire_from[ch].push_back(fire_cycle + start[ch]);
+          fire_to[ch].push_back(fire_cycle + start[ch] + width[ch] - 1);
+          fire_shot[ch].push_back(fire_cycle);
         end
       end
-      if (entry >= 0) check_fire_times(entry);
+      if (entry >= 0) check_fire_times(entry, pulse, start, width);
+    endfunction
+
+    // FIRE CHECK
+    // Pulses of up to TX_WINDOW / T_PRF_MIN + 1 shots are pending at once, so
+    // fire_o is compared with the union of the pulses of every open shot.
+    function void check_fire();
+      bit expect_fire;
+      bit in_window;
+      string pending;
+      while (shot_windows.size() != 0 && cycle >= shot_windows[0] + TxLat + TxWindow) begin
+        void'(shot_windows.pop_front());
+      end
+      in_window = 1'b0;
+      foreach (shot_windows[i]) begin
+        if (cycle >= shot_windows[i] + TxLat && cycle < shot_windows[i] + TxLat + TxWindow) begin
+          in_window = 1'b1;
+        end
+      end
+
+      for (int ch = 0; ch < nch; ch++) begin
+        expect_fire = 1'b0;
+        for (int i = fire_to[ch].size() - 1; i >= 0; i--) begin
+          if (cycle >= fire_from[ch][i] && cycle <= fire_to[ch][i]) expect_fire = 1'b1;
+        end
+        if (vif.fire[ch] !== expect_fire) begin
+          fire_errors++;
+          if (fire_errors <= 8) begin
+            pending = "";
+            for (int i = 0; i < fire_to[ch].size(); i++) begin
+              if (i != 0) pending = {pending, ","};
+              pending = {
+                pending,
+                $sformatf(
+                    " %0d..%0d after the shot of cycle %0d",
+                    fire_from[ch][i] - fire_shot[ch][i],
+                    fire_to[ch][i] - fire_shot[ch][i],
+                    fire_shot[ch][i]
+                )
+              };
+            end
+            if (pending == "") pending = " none";
+            npa_log::error($sformatf(
+                           "cycle %0d: fire_o[%0d] is %b, expected %b (pending pulses:%s)",
+                           cycle,
+                           ch,
+                           vif.fire[ch],
+                           expect_fire,
+                           pending
+                           ));
+          end
+        end
+        if (vif.fire[ch] === 1'b1 && shot_valid && !in_window) begin
+          npa_log::error($sformatf(
+                         "cycle %0d: fire_o[%0d] outside the window of every shot", cycle, ch));
+        end
+        for (int i = fire_to[ch].size() - 1; i >= 0; i--) begin
+          if (fire_to[ch][i] <= cycle) begin
+            fire_from[ch].delete(i);
+            fire_to[ch].delete(i);
+            fire_shot[ch].delete(i);
+          end
+        end
+      end
     endfunction
 
     // The pulses the model predicts must also follow from the transmit law
     // that the testbench wrote.
-    function void check_fire_times(int entry);
+    function void check_fire_times(int entry, bit pulse[MaxNch], int start[MaxNch],
+                                   int width[MaxNch]);
       int tx;
-      int start;
-      int width;
+      int law_start;
+      int law_width;
       if (!seq_word.exists(active_table * 1024 + entry)) return;
       tx = seq_word[active_table*1024+entry] & 8'hFF;
       if (!laws.exists(tx)) return;
       for (int ch = 0; ch < nch; ch++) begin
-        start = int'(TxLat) + laws[tx].tx_delay[ch];
-        width = int'(TxWindow) - laws[tx].tx_delay[ch];
-        if (width > set_width) width = set_width;
+        law_start = int'(TxLat) + laws[tx].tx_delay[ch];
+        law_width = int'(TxWindow) - laws[tx].tx_delay[ch];
+        if (law_width > set_width) law_width = set_width;
         if (!laws[tx].tx_en[ch]) begin
-          if (fire_to[ch] >= fire_from[ch]) begin
+          if (pulse[ch]) begin
             npa_log::error(
                 $sformatf(
                 "entry %0d channel %0d: the model fires a channel whose TX_EN is clear", entry, ch
                 ));
           end
-        end else if (fire_from[ch] - shot_fire_cycle != start || fire_to[ch] - fire_from[ch] + 1 != width) begin
+        end else if (!pulse[ch] || start[ch] != law_start || width[ch] != law_width) begin
           npa_log::error($sformatf(
                          "entry %0d channel %0d: the model's pulse %0d+%0d differs from the law's %0d+%0d",
                          entry,
                          ch,
-                         fire_from[ch] - shot_fire_cycle,
-                         fire_to[ch] - fire_from[ch] + 1,
-                         start,
-                         width
+                         pulse[ch] ? start[ch] : -1,
+                         pulse[ch] ? width[ch] : 0,
+                         law_start,
+                         law_width
                          ));
         end
       end
@@ -1131,7 +1181,7 @@ package npa_tb_env_pkg;
       drain();
       rec_left  = rec_sb.leftover();
       gate_left = gate_sb.leftover();
-      cross_check_trunc(rec_sb, gate_sb);
+      void'(cross_check_trunc(rec_sb, gate_sb));
 
       if (expected_shots >= 0 && fires_seen != expected_shots) begin
         npa_log::error($sformatf("%0d shots fired, expected %0d", fires_seen, expected_shots));
@@ -1157,6 +1207,11 @@ package npa_tb_env_pkg;
                        ));
       end
 
+      if (fire_errors > 8) begin
+        npa_log::error($sformatf("%0d fire_o bit mismatches in all, the first 8 shown",
+                                 fire_errors));
+      end
+
       // COUNTERS
       rd_expect(RegCntTrunc, rec_sb.trunc_flags, 32'hFFFF_FFFF, "CNT_TRUNC");
       rd_expect(RegCntLost, rec_sb.lost_reported + rec_left, 32'hFFFF_FFFF, "CNT_LOST");
@@ -1180,7 +1235,7 @@ package npa_tb_env_pkg;
                        "ERR %08h: STROBE or WDOG set, and the testbench caused neither", err));
       end
       rd_model(RegIrqStatus, irq_model_mask, irq_status);
-      if (irq_status[IrqTrunc] && rec_sb.truncated == 0) begin
+      if (irq_status[IrqTrunc] && rec_sb.truncated + rec_sb.aborted_trunc == 0) begin
         npa_log::error("IRQ.TRUNC set with no truncated record");
       end
       if (irq_status[IrqGateDrop] && gate_sb.skipped + gate_left == 0) begin

@@ -262,10 +262,12 @@ package npa_tb_pkg;
     bit [63:0] exp_data[$];
     bit [15:0] exp_user[$];
     int outcome[int];  // beam * 2^20 + sequence index
+    bit closing_trunc[int];  // tdata TRUNC of the closing beat, same key
     int records;
     int whole;
     int truncated;
     int aborted;
+    int aborted_trunc;  // aborted records that also dropped data beats
     int lost_reported;
     int trunc_flags;  // closing beats with TRUNC, as CNT_TRUNC counts them
     int data_beats;
@@ -285,6 +287,7 @@ package npa_tb_pkg;
       whole = 0;
       truncated = 0;
       aborted = 0;
+      aborted_trunc = 0;
       lost_reported = 0;
       trunc_flags = 0;
       data_beats = 0;
@@ -437,6 +440,7 @@ package npa_tb_pkg;
                        ));
         return;
       end
+      closing_trunc[beam*(1<<20)+st.seq] = trunc;
       nexp = exp_data.size() - 1;
       exp_closing = exp_data[nexp];
       exp_closing_user = exp_user[nexp];
@@ -453,6 +457,7 @@ package npa_tb_pkg;
 
       if (abort) begin
         aborted++;
+        if (trunc) aborted_trunc++;
         outcome[beam*(1<<20)+st.seq] = RecAbort;
         if (!exp_closing[33]) begin
           report(beam, cycle, "ABORT of a record that the model completes", 0, 1);
@@ -789,31 +794,34 @@ package npa_tb_pkg;
     endfunction
   endclass
 
-  // A gate result carries TRUNC exactly when data beats of its record were dropped.
-  function automatic void cross_check_trunc(npa_rec_sb rec, npa_gate_sb gate);
+  // Beat 0 TRUNC of a gate result equals tdata TRUNC of its record's closing
+  // beat, aborted records included. Returns the results compared.
+  function automatic int cross_check_trunc(npa_rec_sb rec, npa_gate_sb gate);
+    string kind;
+    int compared;
+    compared = 0;
     foreach (gate.trunc_seen[key]) begin
-      if (rec.outcome.exists(key)) begin
-        case (rec.outcome[key])
-          RecWhole:
-          if (gate.trunc_seen[key] != 0) begin
-            npa_log::error($sformatf(
-                           "gate beam %0d result %0d: TRUNC set but its record was whole",
-                           key >> 20,
-                           key & 20'hFFFFF
-                           ));
-          end
-          RecTrunc:
-          if (gate.trunc_seen[key] == 0) begin
-            npa_log::error($sformatf(
-                           "gate beam %0d result %0d: TRUNC clear but its record was truncated",
-                           key >> 20,
-                           key & 20'hFFFFF
-                           ));
-          end
-          default: ;
-        endcase
+      if (rec.closing_trunc.exists(key)) begin
+        compared++;
+        if (gate.trunc_seen[key] != rec.closing_trunc[key]) begin
+          case (rec.outcome[key])
+            RecWhole: kind = "whole";
+            RecTrunc: kind = "truncated";
+            RecAbort: kind = "aborted";
+            default:  kind = "lost";
+          endcase
+          npa_log::error($sformatf(
+                         "gate beam %0d result %0d: beat 0 TRUNC %0d, expected %0d as in the closing beat of its %s record",
+                         key >> 20,
+                         key & 20'hFFFFF,
+                         gate.trunc_seen[key],
+                         rec.closing_trunc[key],
+                         kind
+                         ));
+        end
       end
     end
+    return compared;
   endfunction
 
 endpackage

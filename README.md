@@ -345,11 +345,15 @@ details.
 
 Checks that fail and are kept, missed targets and open weaknesses. The
 machine-readable list that the test targets consult is `dv/known_issues.tsv`.
-No test fails at the builds that CI runs, and we know of no data corruption or
-hang.
+At the builds that CI runs no test fails but the beamformer tests listed
+below, and we know of no data corruption or hang beyond the faults they show.
 
 ### Beamformer
 
+- The block drops the pulses still pending for a shot when the next shot
+  fires, so a transmit delay longer than the trigger period loses its pulse,
+  against step 3 of the specification's time base. `t_event_timing` fails at
+  every build (channel 0 at TX_DELAY 4,090).
 - The gate A time-of-flight target is missed at both CI builds after two
   attempts: 50 of 54 point reflectors (92.6%) at the default build and 51 of
   54 (94.4%) in the 16-channel corner, against the geometric round trip. The
