@@ -177,91 +177,102 @@ each shot only. Fit positions are compared with the centre the test placed.
 The sweep, swap, commit and error tests follow the design review cases and the
 rows of the error table that the tests above leave open.
 
-===================== =========================================================
-Test                  What it does
-===================== =========================================================
-``t_throughput``      two 256-entry sweeps over every law of both banks, with
-                      external triggers exactly ``T_PRF_MIN`` apart at the
-                      worst strobe phase; every shot fires ``T_SETUP + CPS``
-                      cycles after its trigger, no record is truncated or lost,
-                      no trigger is lost, and the measured period is printed;
-                      then a trigger one cycle before the last shot is done is
-                      an overrun, and its entry fires on the next trigger
-``t_swap_stall``      a swap requested in mid-sweep while record beats wait on
-                      a stalled stream applies at the boundary only and costs
-                      no trigger; then a 40,000-cycle stall over about 50 shots
-                      with a swap inside it
-``t_swap_disarm``     a disarm, a swap and a commit in the middle of a
-                      16,384-sample record whose laws load knots late in the
-                      record: the shot ends on its own bank, and that bank and
-                      its table refuse AXI access until the swap applies; then
-                      an ARM while a disarmed shot finishes
-``t_swap_trigger``    ``CMD.SWAP`` with an external trigger from 7 cycles
-                      before to 8 cycles after the write's handshake, then a
-                      swap left pending by a shot with a trigger in the shot's
-                      first idle cycle
-``t_commit_boundary`` a commit of decimation, mode, FIR and TCG requested in
-                      mid-sweep at ``T_PRF_MIN``, then two trigger edges during
-                      one drain
-``t_sector``          a 141-entry sector over laws 0 to 143 as one sweep of
-                      both banks, with law and table writes refused while armed
-``t_abort_setup``     ``CMD.ABORT`` in setup behind the previous record's tail
-                      and just before the fire strobe, then a sweep
-``t_strobe_stop``     strobes that stop before the first formed sample, in
-                      mid-record with a disarm pending and the record stream
-                      stalled, and in the last shot of a sweep; a strobe gap of
-                      exactly ``WDOG`` cycles; then a sweep
-``t_split_bank``      split entries in both directions, first and last in the
-                      sweep, with both banks allowed, over two sweeps at the
-                      shortest period
-``t_skip_last``       a last entry in a bank that the sweep does not allow,
-                      with a commit requested in mid-sweep
-``t_gate_stall_end``  the gate stream stalled from before the first shot to
-                      after the sweep end
-``t_errors``          delays clamped above ``DLY_MAX`` and below zero, a delay
-                      at the buffer limit with phase 15/16, a strobe one cycle
-                      after another during a shot, and overrange bits at both
-                      edges of the record OVR window
-``t_reset_ports``     three resets in mid-traffic on every port, and an AXI
-                      write, an AXI read, a strobe and a trigger edge in the
-                      first cycle after reset
-``t_aperture_gain``   sweeps with the normalize bit at ``NORM_SHIFT`` 0, the
-                      default and 7, then in envelope mode; with one sample on
-                      every active channel each RF record equals that sample
-``t_growth_start``    depth zero before the record, at its first sample,
-                      inside it and after it, at both ends of the signed field,
-                      with half the laws normalized
-``t_fit_span``        every fit span on the same echoes, with narrow echoes
-                      six samples from either record edge and a weak echo
-                      beside a stronger one
-``t_reg_timing``      commits of ``DC_SHIFT`` and the gain trims while strobes
-                      run, one per strobe phase, each followed by a shot whose
-                      records must match the model; ``irq_o`` after
-                      ``IRQ_ENABLE`` and a W1C clear of ``IRQ_STATUS``;
-                      ``CTRL.TRIG_EXT`` against a trigger in cycles h + 1 to
-                      h + 4; a read presented while a write waits for its data
-``t_reg_races``       W1C clears of ``OVR_CH0``, ``ERR.OVERRANGE`` and
-                      ``IRQ.OVERRUN``, clearing writes and reads of
-                      ``CNT_OVERRUN``, each against its event from a few
-                      cycles before to a few cycles after the write or read
-``t_event_timing``    for every row of the status event table but
-                      ``CNT_GATE_DROP``, a W1C or RC write with h = e - 1 and
-                      h = e and a read with AR in e - 1 and e around the event
-                      cycle e, and the STATUS timeline of a shot
-``t_swap_empty``      a swap to an active ``SEQ_LEN`` of zero while a trigger
-                      is held for a pending commit, then a swap back to one
-                      entry: the block disarms and the held trigger is dropped
-``t_abort_tail``      ``CMD.ABORT`` acted on in each cycle from a few cycles
-                      before to ``NBEAM`` cycles after the strobe of the last
-                      formed sample, and once in a shot with an overrange bit
-                      and a clamped delay
-``t_cover_corners``   a strobe burst inside a record, an aperture gain past
-                      full scale, a swap over a held response, and bank B
-                      writes stepped across the sweep boundary while a swap
-                      is pending
-``t_cover_swap_read`` bank B reads stepped across the sweep boundary while a
-                      swap is pending
-===================== =========================================================
+====================== =========================================================
+Test                   What it does
+====================== =========================================================
+``t_throughput``       two 256-entry sweeps over every law of both banks, with
+                       external triggers exactly ``T_PRF_MIN`` apart at the
+                       worst strobe phase; every shot fires ``T_SETUP + CPS``
+                       cycles after its trigger, no record is truncated or lost,
+                       no trigger is lost, and the measured period is printed;
+                       then a trigger one cycle before the last shot is done is
+                       an overrun, and its entry fires on the next trigger
+``t_swap_stall``       a swap requested in mid-sweep while record beats wait on
+                       a stalled stream applies at the boundary only and costs
+                       no trigger; then a 40,000-cycle stall over about 50 shots
+                       with a swap inside it
+``t_swap_disarm``      a disarm, a swap and a commit in the middle of a
+                       16,384-sample record whose laws load knots late in the
+                       record: the shot ends on its own bank, and that bank and
+                       its table refuse AXI access until the swap applies; then
+                       an ARM while a disarmed shot finishes
+``t_swap_trigger``     ``CMD.SWAP`` with an external trigger from 7 cycles
+                       before to 8 cycles after the write's handshake, then a
+                       swap left pending by a shot with a trigger in the shot's
+                       first idle cycle
+``t_commit_boundary``  a commit of decimation, mode, FIR and TCG requested in
+                       mid-sweep at ``T_PRF_MIN``, then two trigger edges during
+                       one drain
+``t_sector``           a 141-entry sector over laws 0 to 143 as one sweep of
+                       both banks, with law and table writes refused while armed
+``t_abort_setup``      ``CMD.ABORT`` in setup behind the previous record's tail
+                       and just before the fire strobe, then a sweep
+``t_strobe_stop``      strobes that stop before the first formed sample, in
+                       mid-record with a disarm pending and the record stream
+                       stalled, and in the last shot of a sweep; a strobe gap of
+                       exactly ``WDOG`` cycles; then a sweep
+``t_split_bank``       split entries in both directions, first and last in the
+                       sweep, with both banks allowed, over two sweeps at the
+                       shortest period
+``t_skip_last``        a last entry in a bank that the sweep does not allow,
+                       with a commit requested in mid-sweep
+``t_gate_stall_end``   the gate stream stalled from before the first shot to
+                       after the sweep end
+``t_errors``           delays clamped above ``DLY_MAX`` and below zero, a delay
+                       at the buffer limit with phase 15/16, a strobe one cycle
+                       after another during a shot, and overrange bits at both
+                       edges of the record OVR window
+``t_reset_ports``      three resets in mid-traffic on every port, and an AXI
+                       write, an AXI read, a strobe and a trigger edge in the
+                       first cycle after reset
+``t_aperture_gain``    sweeps with the normalize bit at ``NORM_SHIFT`` 0, the
+                       default and 7, then in envelope mode; with one sample on
+                       every active channel each RF record equals that sample
+``t_growth_start``     depth zero before the record, at its first sample,
+                       inside it and after it, at both ends of the signed field,
+                       with half the laws normalized
+``t_fit_span``         every fit span on the same echoes, with narrow echoes
+                       six samples from either record edge and a weak echo
+                       beside a stronger one
+``t_reg_timing``       commits of ``DC_SHIFT`` and the gain trims while strobes
+                       run, one per strobe phase, each followed by a shot whose
+                       records must match the model; ``irq_o`` after
+                       ``IRQ_ENABLE`` and a W1C clear of ``IRQ_STATUS``;
+                       ``CTRL.TRIG_EXT`` against a trigger in cycles h + 1 to
+                       h + 4; a read presented while a write waits for its data
+``t_reg_races``        W1C clears of ``OVR_CH0``, ``ERR.OVERRANGE`` and
+                       ``IRQ.OVERRUN``, clearing writes and reads of
+                       ``CNT_OVERRUN``, each against its event from a few
+                       cycles before to a few cycles after the write or read
+``t_event_timing``     for every row of the status event table but
+                       ``CNT_GATE_DROP``, a W1C or RC write with h = e - 1 and
+                       h = e and a read with AR in e - 1 and e around the event
+                       cycle e, and the STATUS timeline of a shot
+``t_swap_empty``       a swap to an active ``SEQ_LEN`` of zero while a trigger
+                       is held for a pending commit, then a swap back to one
+                       entry: the block disarms and the held trigger is dropped
+``t_abort_tail``       ``CMD.ABORT`` acted on in each cycle from a few cycles
+                       before to ``NBEAM`` cycles after the strobe of the last
+                       formed sample, and once in a shot with an overrange bit
+                       and a clamped delay
+``t_tx_overlap``       transmit delays up to 4,093 cycles with the internal
+                       timer at ``T_PRF_MIN``, so the windows of up to five
+                       shots (seven at ``CPS`` 2) are open at once; two
+                       transmit laws alternate, the later shot's pulse comes
+                       first on some channels, pulses of two shots meet on
+                       one, and every second shot cuts a pulse, with
+                       ``ERR.TX_CUT`` read and cleared after each shot
+``t_abort_trunc_gate`` ``CMD.ABORT``, then the strobe watchdog, while the
+                       records of a shot drop beats at a full output FIFO;
+                       every record of that shot closes with ABORT and TRUNC,
+                       and its gate result has TRUNC in beat 0
+``t_cover_corners``    a strobe burst inside a record, an aperture gain past
+                       full scale, a swap over a held response, and bank B
+                       writes stepped across the sweep boundary while a swap
+                       is pending
+``t_cover_swap_read``  bank B reads stepped across the sweep boundary while a
+                       swap is pending
+====================== =========================================================
 
 The register timing tests name each cycle as the specification does. A write
 is placed by cycle h, the cycle of its later AW or W handshake, and a read by
@@ -300,7 +311,8 @@ and sequence tables
 fire on the first strobe after T_SETUP, ``trig_o`` T_TX       every sweep test
 later and high for 16 cycles
 per-channel fire pulse, ``TX_EN``, ``PULSE_WIDTH``            every sweep test
-pulse cut at ``TX_WINDOW``, ``ERR.TX_CUT``                    ``t_trig_ext``
+pulse cut at ``TX_WINDOW``, ``ERR.TX_CUT``                    ``t_trig_ext``, ``t_tx_overlap``
+pulses of several shots pending at once, later shot first     ``t_tx_overlap``
 busy time and ``T_PRF_MIN`` at the worst strobe phase         ``t_overrun``, ``t_throughput``
 ============================================================= ==========================================
 
@@ -350,6 +362,8 @@ crossing and gate A maxima
 gate windows at and past the record edges, ties, flat tops,   ``t_gates_edges``
 more than four maxima, fit without a local maximum
 gate fields of an aborted record                              ``t_abort``
+TRUNC of an aborted record that dropped beats, in its closing ``t_abort_trunc_gate``
+beat and gate result
 gate posting within 256 cycles                                ``t_gate_latency``
 ============================================================= ==========================================
 
@@ -417,7 +431,7 @@ no strobe for ``WDOG`` cycles in a shot         ``t_abort``, ``t_strobe_stop``
 entry with a law in a bank that is not allowed  ``t_skip``, ``t_skip_last``
 entry with tx and rx laws in different banks    ``t_skip``, ``t_split_bank``
 delay outside 0 .. DLY_MAX                      ``t_errors``
-fire pulse past the shot window                 ``t_trig_ext``
+fire pulse past the shot window                 ``t_trig_ext``, ``t_tx_overlap``
 output FIFO full                                ``t_stall``, ``t_swap_stall``
 gate FIFO short of eight entries                ``t_stall``, ``t_gate_stall_end``
 unmapped address                                ``t_regs``
@@ -466,6 +480,10 @@ have skipped it.
   the overrange bit of the first-cycle strobe is set.
 - ``t_abort``: ``NBEAM`` records closed with ABORT after the command and as
   many again after the watchdog.
+- ``t_tx_overlap``: at least (``TX_WINDOW`` - 1 - ``CPS``) / ``T_PRF_MIN`` + 1
+  shot windows open at once.
+- ``t_abort_trunc_gate``: ``NBEAM`` records closed with ABORT and TRUNC after
+  the command and as many again after the watchdog, each with a gate result.
 - ``t_skip``: the shots use entries 0, 2, 0 and 2 exactly.
 - ``t_trig_ext``: no shot from the edge while disarmed, one overrun, and
   ``ERR.TX_CUT`` set.

@@ -23,6 +23,7 @@ include dv/tb/tests_regs.mk
 include dv/tb/tests_cover.mk
 include dv/tb/tests_events.mk
 include dv/tb/tests_seq.mk
+include dv/tb/tests_shots.mk
 TB_TIME_LIMIT    ?= 1200
 
 # Fixed seed of each test

@@ -51,6 +51,7 @@ package npa_tb_tests_pkg;
       if (!found) run_cover_test(test_name, found);
       if (!found) run_events_test(test_name, found);
       if (!found) run_seq_test(test_name, found);
+      if (!found) run_shots_test(test_name, found);
       if (!found) $fatal(1, "[tb] unknown test %s", test_name);
       finish_test();
     endtask
@@ -63,6 +64,7 @@ package npa_tb_tests_pkg;
 `include "npa_tb_tests_cover.svh"
 `include "npa_tb_tests_events.svh"
 `include "npa_tb_tests_seq.svh"
+`include "npa_tb_tests_shots.svh"
 
 
     // Register reset values, access types, clamps, W1C, SLVERR and ordering.

@@ -352,8 +352,11 @@ below, and we know of no data corruption or hang beyond the faults they show.
 
 - The block drops the pulses still pending for a shot when the next shot
   fires, so a transmit delay longer than the trigger period loses its pulse,
-  against step 3 of the specification's time base. `t_event_timing` fails at
-  every build (channel 0 at TX_DELAY 4,090).
+  against step 3 of the specification's time base. `t_tx_overlap` and
+  `t_event_timing` fail at every build.
+- A record aborted after it has dropped data beats at a full output FIFO
+  closes with TRUNC set, but its gate result has TRUNC clear in beat 0.
+  `t_abort_trunc_gate` fails at every build.
 - The gate A time-of-flight target is missed at both CI builds after two
   attempts: 50 of 54 point reflectors (92.6%) at the default build and 51 of
   54 (94.4%) in the 16-channel corner, against the geometric round trip. The
@@ -388,10 +391,11 @@ below, and we know of no data corruption or hang beyond the faults they show.
   with NBEAM 8 and CLK_PER_SAMPLE 8) run lint and the top-level suite, the last
   in the simulator only, because its Verilator build and run take about
   24 minutes. Their scenes and unit testbenches are not run. NLAW 32 with
-  NBEAM 8 passes the whole top-level suite in both the simulator and Verilator
-  (48 of 48 each, `make tb-test NLAW=32 NBEAM=8 CLK_PER_SAMPLE=8` with
-  `TB_SIMS=sim` and `TB_SIMS=verilator`, the Verilator build taking
-  91 minutes); CI does not build it.
+  NBEAM 8 passed the 48 top-level tests that the suite had before
+  `t_tx_overlap` and `t_abort_trunc_gate`, in both the simulator and Verilator
+  (`make tb-test NLAW=32 NBEAM=8 CLK_PER_SAMPLE=8` with `TB_SIMS=sim` and
+  `TB_SIMS=verilator`, the Verilator build taking 91 minutes); CI does not
+  build it.
 - Synthesis builds the whole block for 97% of the period, because with the
   aim at the full period its verdict swung between +15 ps and -120 ps across
   small RTL changes. The latest paths are adder-tree levels of the FIR. Before
