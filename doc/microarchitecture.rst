@@ -13,7 +13,8 @@ npa_regs   AXI4-Lite slave, registers, shadow and commit, sweep configuration
            and swap, law memory in two banks, two sequence tables, interrupt
 npa_seq    trigger select and PRF timer, overruns, shot state machine, setup
            fetch, record descriptors, fire, slot issue, watchdog and abort
-npa_tx     fire strobes with per-channel delay and programmable width
+npa_tx     fire strobes with per-channel delay and programmable width, one
+           row per shot whose window is open
 npa_chan   DC removal, gain trim, overrange capture, row packing, banked delay
            RAM, four-tap window read, wall sample counter
 npa_dgen   per beam and lane knot segments with a two-cycle accumulate, clamp,
@@ -147,6 +148,54 @@ Idle (post, gate to regs)
 Events
   ``ev_*`` are single-cycle pulses into ``npa_regs``, which sets the error,
   interrupt and counter bits.
+
+Fire strobes
+------------
+
+A shot's pulses can run for TX_WINDOW cycles, while the next shot can fire
+after 857 cycles at the default build. ``npa_tx`` therefore keeps a ring of
+shot rows and fires from every row that is still open.
+
+- The transmit row of the next shot is written during setup into a row of
+  its own, and copied into the ring at the fire.
+- A ring row holds the 12-bit delay and the enable of every channel, a pulse
+  index (``count_q``) and the index minus the pulse width (``low_q``). Both
+  count up each cycle, so channel i of the row fires while
+  ``low_q`` < tx_delay(i) <= ``count_q``. That is two 12-bit compares per
+  channel against values shared by the row, and the rows are ORed into the
+  fire register. The width is taken at the fire, so a commit between shots
+  does not change pulses that are already due.
+- Pulse index 0 comes straight from the next-shot row in the fire cycle, so
+  a ring row is busy from the fire for TX_WINDOW - 1 cycles.
+- The cut check compares every enabled delay with TX_WINDOW - PULSE_WIDTH
+  in the fire cycle, so ``ERR.TX_CUT`` counts in t_F + 2.
+
+The row count comes from the shortest fire spacing that the busy time of a
+shot allows, with S = R and L = 64 (``fire_gap_min`` and ``tx_rows`` in
+``npa_pkg``):
+
+   gap = T_SETUP + 1 + NBEAM + (2R + 64 + D_MIN - 1) * CPS
+
+   rows = ceil((TX_WINDOW - 1) / gap)
+
+T_TX is the same for both shots and drops out. The gap assumes strobes at
+least ``CPS`` apart and no abort.
+
+=================================  =====  ====  =================================
+Build                              gap    Rows  Flip-flops at ``NCH``
+=================================  =====  ====  =================================
+``CPS`` 4, ``NBEAM`` 4 (default)   857    5     5,190 at 64
+``CPS`` 2, ``NBEAM`` 1             588    7     1,866 at 16
+``CPS`` 8, ``NBEAM`` 8             1393   3     6,865 at 128
+=================================  =====  ====  =================================
+
+Rows are taken in turn. Every row lives for the same number of cycles, so
+the next row in turn is either free or holds the oldest shot. A fire that
+finds it open replaces that shot, which then fires nothing from cycle
+t_F + T_TX + 1 of the new shot on. This needs fires closer than the gap,
+which only strobes that came early (``ERR.STROBE``) or an abort followed by
+a new arm can give. ``row_kept_a`` checks, from the fire input alone, that
+a row is replaced only after such a fire.
 
 Delay RAM
 ---------

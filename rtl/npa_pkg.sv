@@ -67,6 +67,21 @@ package npa_pkg;
     return FirHalf + hil_delay(cps);
   endfunction
 
+  // TRANSMIT SHOT ROWS
+  // Shortest fire to fire spacing in cycles with strobes at least cps apart and no abort:
+  // the last strobe of a shot with S = R and L = 64 comes (2R + 64 + D_MIN - 1) cps after
+  // its fire, the next trigger nbeam cycles later, and its fire T_SETUP + 1 after that.
+  function automatic int unsigned fire_gap_min(input int unsigned cps, input int unsigned nbeam);
+    return TSetup + 1 + nbeam + (2 * roll(cps) + RecLenMin + DMin - 1) * cps;
+  endfunction
+
+  // A shot row is busy for TX_WINDOW - 1 cycles after the fire strobe, because the pulse
+  // of index 0 comes straight from the next-shot row. Both shots see the same T_TX.
+  function automatic int unsigned tx_rows(input int unsigned cps, input int unsigned nbeam);
+    int unsigned gap = fire_gap_min(cps, nbeam);
+    return (TxWindow - 1 + gap - 1) / gap;
+  endfunction
+
   // STREAMS AND BUS
   localparam int unsigned AxiAw = 23;
   localparam int unsigned AxiDw = 32;

@@ -314,7 +314,9 @@ module npa_top
 
   // TRANSMIT
   npa_tx #(
-      .NCH(NCH)
+      .NCH           (NCH),
+      .CLK_PER_SAMPLE(CLK_PER_SAMPLE),
+      .NBEAM         (NBEAM)
   ) u_tx (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),

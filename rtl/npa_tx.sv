@@ -4,7 +4,9 @@
 module npa_tx
   import npa_pkg::*;
 #(
-    parameter int unsigned NCH = 64
+    parameter int unsigned NCH            = 64,
+    parameter int unsigned CLK_PER_SAMPLE = 4,
+    parameter int unsigned NBEAM          = 4
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -17,24 +19,34 @@ module npa_tx
     output logic                 ev_tx_cut_o
 );
 
+  localparam int unsigned Rows = tx_rows(CLK_PER_SAMPLE, NBEAM);
+  localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
   localparam int unsigned DelayW = 12;
-  localparam int unsigned IndexW = $clog2(TxWindow) + 1;
-  localparam logic [IndexW-1:0] WindowEnd = IndexW'(TxWindow);
+  localparam int unsigned CountW = $clog2(TxWindow);
+  localparam int unsigned LowW = CountW + 1;
+  localparam logic [CountW-1:0] LastCount = CountW'(TxWindow - 1);
+  localparam logic [RowW-1:0] LastRow = RowW'(Rows - 1);
 
-  // The row of the next shot is held apart from the running one, because the next setup
-  // can come while pulses of the last shot are still due.
-  logic [   NCH-1:0][DelayW-1:0] next_delay_q;
-  logic [   NCH-1:0]             next_en_q;
-  logic [   NCH-1:0][DelayW-1:0] delay_q;
-  logic [   NCH-1:0][IndexW-1:0] end_q;
-  logic [   NCH-1:0]             en_q;
-  logic [   NCH-1:0][IndexW-1:0] next_end;
-  logic [   NCH-1:0]             next_cut;
-  logic                          run_q;
-  logic [IndexW-1:0]             index_q;  // pulse cycle index of the next cycle, 0 at t_F + 2
-  logic [   NCH-1:0]             fire_q;
-  logic [   NCH-1:0]             fire_d;
-  logic                          cut_q;
+  // NEXT SHOT
+  logic [NCH-1:0][DelayW-1:0] next_delay_q;
+  logic [NCH-1:0]             next_en_q;
+  logic [NCH-1:0]             next_start;
+  logic [NCH-1:0]             next_cut;
+  logic [ DelayW:0]           cut_limit;
+
+  // SHOT ROWS
+  logic [Rows-1:0][NCH-1:0][DelayW-1:0] delay_q;
+  logic [Rows-1:0][NCH-1:0]             en_q;
+  logic [Rows-1:0]                      open_q;
+  logic [Rows-1:0][ CountW-1:0]         count_q;  // pulse index of the next cycle
+  logic [Rows-1:0][   LowW-1:0]         low_q;  // count minus pulse width, two's complement
+  logic [RowW-1:0]                      row_q;  // row of the next shot, the oldest one
+  logic [Rows-1:0][    NCH-1:0]         row_hit;
+
+  // OUTPUT
+  logic [NCH-1:0] fire_d;
+  logic [NCH-1:0] fire_q;
+  logic           cut_q;
 
   // TRANSMIT ROW
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -49,47 +61,81 @@ module npa_tx
     end
   end
 
-  // PULSE ENDS
-  for (genvar ch = 0; ch < NCH; ch++) begin : g_end
-    assign next_end[ch] = IndexW'(next_delay_q[ch]) + IndexW'(pulse_width_i);
-    assign next_cut[ch] = next_en_q[ch] && next_end[ch] > WindowEnd;
+  // FIRST PULSE AND CUT
+  // A pulse is cut when delay + width passes the window end, checked as a compare of the
+  // delay against one shared limit.
+  assign cut_limit = (DelayW + 1)'(TxWindow) - (DelayW + 1)'(pulse_width_i);
+
+  for (genvar ch = 0; ch < NCH; ch++) begin : g_next
+    assign next_start[ch] = next_en_q[ch] && next_delay_q[ch] == '0 && pulse_width_i != '0;
+    assign next_cut[ch]   = next_en_q[ch] && {1'b0, next_delay_q[ch]} > cut_limit;
   end
 
   // PULSE TIMING
-  // Channel ch is high for indices delay .. end - 1 below the window end. The output is
-  // registered, so the compare looks at the index of the next cycle.
+  // Channel ch of a row is high for indices delay .. delay + width - 1, that is
+  // low < delay <= count. The output is registered, so the compare looks at the
+  // index of the next cycle.
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    for (genvar ch = 0; ch < NCH; ch++) begin : g_ch
+      assign row_hit[r][ch] = open_q[r] && en_q[r][ch] && delay_q[r][ch] <= count_q[r] &&
+          $signed({1'b0, delay_q[r][ch]}) > $signed(low_q[r]);
+    end
+  end
+
   always_comb begin
     for (int ch = 0; ch < NCH; ch++) begin
-      if (fire_i) begin
-        fire_d[ch] = next_en_q[ch] && next_delay_q[ch] == '0 && pulse_width_i != '0;
-      end else begin
-        fire_d[ch] = run_q && en_q[ch] && index_q >= IndexW'(delay_q[ch]) && index_q < end_q[ch];
+      fire_d[ch] = fire_i && next_start[ch];
+      for (int r = 0; r < Rows; r++) begin
+        fire_d[ch] = fire_d[ch] || row_hit[r][ch];
       end
     end
   end
 
+  // ROW CONTROL
+  // Every row lives for the same number of cycles, so the row after the newest is free or
+  // holds the oldest shot. A fire with every row open replaces that oldest shot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delay_q <= '0;
-      end_q   <= '0;
-      en_q    <= '0;
-      run_q   <= 1'b0;
-      index_q <= '0;
-      fire_q  <= '0;
-      cut_q   <= 1'b0;
+      open_q  <= '0;
+      count_q <= '0;
+      low_q   <= '0;
+      row_q   <= '0;
+    end else begin
+      for (int r = 0; r < Rows; r++) begin
+        if (fire_i && row_q == RowW'(r)) begin
+          open_q[r]  <= 1'b1;
+          count_q[r] <= CountW'(1);
+          low_q[r]   <= LowW'(1) - LowW'(pulse_width_i);
+        end else if (open_q[r]) begin
+          open_q[r]  <= count_q[r] != LastCount;
+          count_q[r] <= count_q[r] + 1'b1;
+          low_q[r]   <= low_q[r] + 1'b1;
+        end
+      end
+      if (fire_i) begin
+        row_q <= row_q == LastRow ? '0 : row_q + 1'b1;
+      end
+    end
+  end
+
+  // ROW DATA
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < Rows; r++) begin
+      if (fire_i && row_q == RowW'(r)) begin
+        delay_q[r] <= next_delay_q;
+        en_q[r]    <= next_en_q;
+      end
+    end
+  end
+
+  // OUTPUTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_q <= '0;
+      cut_q  <= 1'b0;
     end else begin
       fire_q <= fire_d;
       cut_q  <= fire_i && |next_cut;
-      if (fire_i) begin
-        delay_q <= next_delay_q;
-        end_q   <= next_end;
-        en_q    <= next_en_q;
-        run_q   <= 1'b1;
-        index_q <= IndexW'(1);
-      end else if (run_q) begin
-        run_q   <= index_q < WindowEnd - 1'b1;
-        index_q <= index_q + 1'b1;
-      end
     end
   end
 
@@ -97,12 +143,57 @@ module npa_tx
   assign ev_tx_cut_o = cut_q;
 
   // ASSERTIONS
+  localparam int unsigned GapMin = fire_gap_min(CLK_PER_SAMPLE, NBEAM);
+  localparam int unsigned GapW = 16;
+
+  logic [GapW-1:0] fire_gap_q;  // cycles since the last fire, saturating
+  logic [GapW-1:0] short_age_q;  // cycles since the last fire closer than GapMin to its last
+  logic            short_fire;
+  logic            row_lost;
+  logic [Rows-1:0] row_late;
+
+  assign short_fire = fire_i && fire_gap_q < GapW'(GapMin);
+
+  always_comb begin
+    row_lost = 1'b0;
+    for (int r = 0; r < Rows; r++) begin
+      row_lost = row_lost || (fire_i && row_q == RowW'(r) && open_q[r] && count_q[r] != LastCount);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_gap_q  <= '1;
+      short_age_q <= '1;
+    end else begin
+      if (fire_i) begin
+        fire_gap_q <= GapW'(1);
+      end else if (fire_gap_q != '1) begin
+        fire_gap_q <= fire_gap_q + 1'b1;
+      end
+      if (short_fire) begin
+        short_age_q <= GapW'(1);
+      end else if (short_age_q != '1) begin
+        short_age_q <= short_age_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < Rows; r++) begin : g_late
+    assign row_late[r] = |row_hit[r] && count_q[r] > CountW'(TxWindow - 8);
+  end
+
   `NPA_ASSERT_INIT(nch_param_a, NCH >= 1 && NCH <= MaxNch)
-  `NPA_ASSERT(window_a, run_q |-> index_q < WindowEnd)
-  `NPA_ASSERT(quiet_after_window_a, !run_q && !$past(run_q) && !$past(fire_i) |-> fire_o == '0)
+  `NPA_ASSERT_INIT(rows_param_a, Rows >= 1 && Rows * GapMin >= TxWindow - 1)
+  `NPA_ASSERT_INIT(delay_param_a, (1 << DelayW) == TxWindow && GapMin < (1 << GapW) - 1)
+  `NPA_ASSERT(quiet_after_window_a, !$past(|open_q) && !$past(fire_i) |-> fire_o == '0)
+  // The oldest shot loses pulses only after a fire closer than GapMin to the one before,
+  // within the window of that shot.
+  `NPA_ASSERT(row_kept_a, row_lost |-> short_fire || short_age_q < GapW'(TxWindow - 1))
   `NPA_ASSERT_KNOWN(fire_known_a, fire_o)
   `NPA_ASSERT_KNOWN(cut_known_a, ev_tx_cut_o)
   `NPA_COVER(cut_c, ev_tx_cut_o)
-  `NPA_COVER(long_delay_c, |fire_o && index_q > IndexW'(TxWindow - 8))
+  `NPA_COVER(long_delay_c, |row_late)
+  `NPA_COVER(rows_overlap_c, $countones(open_q) >= 2)
 
 endmodule
