@@ -345,18 +345,17 @@ details.
 
 Checks that fail and are kept, missed targets and open weaknesses. The
 machine-readable list that the test targets consult is `dv/known_issues.tsv`.
-At the builds that CI runs no test fails but the beamformer tests listed
-below, and we know of no data corruption or hang beyond the faults they show.
+At the builds that CI runs no test fails but the beamformer test listed
+below, and we know of no data corruption or hang beyond the fault it shows.
 
 ### Beamformer
 
-- The block drops the pulses still pending for a shot when the next shot
-  fires, so a transmit delay longer than the trigger period loses its pulse,
-  against step 3 of the specification's time base. `t_tx_overlap` and
-  `t_event_timing` fail at every build.
-- A record aborted after it has dropped data beats at a full output FIFO
-  closes with TRUNC set, but its gate result has TRUNC clear in beat 0.
-  `t_abort_trunc_gate` fails at every build.
+- Shots ended by `CMD.ABORT` or the watchdog and armed again can fire closer
+  together than the smallest T_PRF_MIN of the build, so more shot windows are
+  open than complete shots can open. The block then loses the pending pulses
+  of an earlier shot, while step 3 of the specification's time base sets no
+  bound on the open windows. `t_event_timing` fails at NCH 128, NBEAM 8 and
+  CLK_PER_SAMPLE 8, where four windows are open against three.
 - The gate A time-of-flight target is missed at both CI builds after two
   attempts: 50 of 54 point reflectors (92.6%) at the default build and 51 of
   54 (94.4%) in the 16-channel corner, against the geometric round trip. The
@@ -392,10 +391,10 @@ below, and we know of no data corruption or hang beyond the faults they show.
   in the simulator only, because its Verilator build and run take about
   24 minutes. Their scenes and unit testbenches are not run. NLAW 32 with
   NBEAM 8 passed the 48 top-level tests that the suite had before
-  `t_tx_overlap` and `t_abort_trunc_gate`, in both the simulator and Verilator
+  `t_tx_overlap` and `t_abort_trunc_gate` in both the simulator and Verilator
   (`make tb-test NLAW=32 NBEAM=8 CLK_PER_SAMPLE=8` with `TB_SIMS=sim` and
-  `TB_SIMS=verilator`, the Verilator build taking 91 minutes); CI does not
-  build it.
+  `TB_SIMS=verilator`, the Verilator build taking 91 minutes), and those two
+  pass there in the simulator; CI does not build it.
 - Synthesis builds the whole block for 97% of the period, because with the
   aim at the full period its verdict swung between +15 ps and -120 ps across
   small RTL changes. The latest paths are adder-tree levels of the FIR. Before
