@@ -266,6 +266,11 @@ Test                   What it does
                        records of a shot drop beats at a full output FIFO;
                        every record of that shot closes with ABORT and TRUNC,
                        and its gate result has TRUNC in beat 0
+``t_tx_abort_overlap`` one complete shot with pulses 3,000 and 4,000 cycles
+                       after its fire, then shots inside its window, each
+                       armed and ended by ``CMD.ABORT`` 16 samples into the
+                       record, so more windows are open than at ``T_PRF_MIN``;
+                       the first shot's pulses must still fire
 ``t_cover_corners``    a strobe burst inside a record, an aperture gain past
                        full scale, a swap over a held response, and bank B
                        writes stepped across the sweep boundary while a swap
@@ -312,7 +317,7 @@ fire on the first strobe after T_SETUP, ``trig_o`` T_TX       every sweep test
 later and high for 16 cycles
 per-channel fire pulse, ``TX_EN``, ``PULSE_WIDTH``            every sweep test
 pulse cut at ``TX_WINDOW``, ``ERR.TX_CUT``                    ``t_trig_ext``, ``t_tx_overlap``
-pulses of several shots pending at once, later shot first     ``t_tx_overlap``
+pulses of several shots pending at once, later shot first     ``t_tx_overlap``, ``t_tx_abort_overlap``
 busy time and ``T_PRF_MIN`` at the worst strobe phase         ``t_overrun``, ``t_throughput``
 ============================================================= ==========================================
 
@@ -482,6 +487,8 @@ have skipped it.
   many again after the watchdog.
 - ``t_tx_overlap``: at least (``TX_WINDOW`` - 1 - ``CPS``) / ``T_PRF_MIN`` + 1
   shot windows open at once.
+- ``t_tx_abort_overlap``: more shot windows open at once than
+  (``TX_WINDOW`` - 1) / ``T_PRF_MIN`` + 1.
 - ``t_abort_trunc_gate``: ``NBEAM`` records closed with ABORT and TRUNC after
   the command and as many again after the watchdog, each with a gate result.
 - ``t_skip``: the shots use entries 0, 2, 0 and 2 exactly.

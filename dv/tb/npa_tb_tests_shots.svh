@@ -4,6 +4,7 @@ task run_shots_test(string name, output bit found);
   case (name)
     "t_tx_overlap": t_tx_overlap();
     "t_abort_trunc_gate": t_abort_trunc_gate();
+    "t_tx_abort_overlap": t_tx_abort_overlap();
     default: found = 1'b0;
   endcase
 endtask
@@ -256,4 +257,79 @@ task t_abort_trunc_gate();
                    2 * nbeam
                    ));
   end
+endtask
+
+// Shots ended by CMD.ABORT and armed again fire closer than T_PRF_MIN, so
+// more shot windows are open than complete shots can open. The pulses of the
+// first shot, which completes, must still fire. Each abort comes 16 samples
+// into the record, long after the aborted shot's own pulses.
+task t_tx_abort_overlap();
+  int start;
+  int len;
+  int prf;
+  int tx_long;
+  int tx_short;
+  int fires_before;
+  longint first_fire;
+  budget = 400000;
+  start_block();
+  clear_counters();
+  start = filter_roll;
+  len = int'(RecLenMin);
+  prf = t_prf_min(start, len);
+  tx_long = bank_laws - 2;
+  tx_short = bank_laws - 1;
+  write_settings(start, len, 1, 0, 0, norm_default, 8);
+  commit_settings();
+  for (int law = 0; law < nbeam; law++) begin
+    laws[law] = make_rx_law(20, 8, adc_max / 5, len, norm_default);
+    program_law(law);
+  end
+  laws[tx_long] = new();
+  laws[tx_short] = new();
+  for (int ch = 0; ch < nch; ch++) begin
+    laws[tx_long].tx_en[ch] = 1'b1;
+    laws[tx_long].tx_delay[ch] = ch;
+    laws[tx_short].tx_en[ch] = 1'b1;
+    laws[tx_short].tx_delay[ch] = 0;
+  end
+  laws[tx_long].tx_delay[0] = 4000;
+  laws[tx_long].tx_delay[1] = 3000;
+  program_law(tx_long);
+  program_law(tx_short);
+  program_entry(0, 0, tx_long, 0);
+  program_entry(1, 0, tx_short, 0);
+  set_sweep(0, 1'b1, 1'b0, 1);
+  wr(RegIrqEnable, IrqAll, 4'hF, 0);
+
+  // ONE COMPLETE SHOT
+  wr(RegPrfPeriod, prf, 4'hF, 0);
+  wr(RegCtrl, CtrlTrigOutEn | CtrlSingle, 4'hF, 0);
+  wr(RegCmd, CmdArm, 4'hF, 0);
+  wait_fires(1, 2 * prf + 400);
+  first_fire = fire_cycles[0];
+  poll(RegStatus, StatusArmed | StatusState, 0, 2 * prf, "first shot");
+  set_sweep(1, 1'b1, 1'b0, 1);
+
+  // ABORTED SHOTS INSIDE ITS WINDOW
+  wr(RegPrfPeriod, 16, 4'hF, 0);
+  while (cycle < first_fire + 3600) begin
+    fires_before = fires_seen;
+    wr(RegCmd, CmdArm, 4'hF, 0);
+    wait_fires(fires_before + 1, 400);
+    wait_cycles((start + 16) * cps);
+    wr(RegCmd, CmdAbort, 4'hF, 0);
+    poll(RegStatus, StatusArmed | StatusState, 0, 2000, "abort");
+  end
+  npa_log::info($sformatf("%0d shots, up to %0d shot windows open at once", fires_seen,
+                          shot_windows_max));
+  if (shot_windows_max <= (int'(TxWindow) - 1) / prf + 1) begin
+    npa_log::error($sformatf(
+                   "at most %0d shot windows were open at once, no more than at T_PRF_MIN",
+                   shot_windows_max
+                   ));
+  end
+  while (shot_windows.size() != 0) @(posedge vif.clk);
+  wait_cycles(2);
+  check_end(-1, fires_seen);
 endtask

@@ -345,8 +345,8 @@ details.
 
 Checks that fail and are kept, missed targets and open weaknesses. The
 machine-readable list that the test targets consult is `dv/known_issues.tsv`.
-At the builds that CI runs no test fails but the beamformer test listed
-below, and we know of no data corruption or hang beyond the fault it shows.
+At the builds that CI runs no test fails but the beamformer tests listed
+below, and we know of no data corruption or hang beyond the fault they show.
 
 ### Beamformer
 
@@ -354,8 +354,9 @@ below, and we know of no data corruption or hang beyond the fault it shows.
   together than the smallest T_PRF_MIN of the build, so more shot windows are
   open than complete shots can open. The block then loses the pending pulses
   of an earlier shot, while step 3 of the specification's time base sets no
-  bound on the open windows. `t_event_timing` fails at NCH 128, NBEAM 8 and
-  CLK_PER_SAMPLE 8, where four windows are open against three.
+  bound on the open windows. `t_tx_abort_overlap` fails at every build, and
+  `t_event_timing` at NCH 128, NBEAM 8 and CLK_PER_SAMPLE 8, where four
+  windows are open against three.
 - The gate A time-of-flight target is missed at both CI builds after two
   attempts: 50 of 54 point reflectors (92.6%) at the default build and 51 of
   54 (94.4%) in the 16-channel corner, against the geometric round trip. The
