@@ -345,11 +345,18 @@ details.
 
 Checks that fail and are kept, missed targets and open weaknesses. The
 machine-readable list that the test targets consult is `dv/known_issues.tsv`.
-No test fails at the builds that CI runs, and we know of no data corruption or
-hang.
+At the builds that CI runs no test fails but the beamformer tests listed
+below, and we know of no data corruption or hang beyond the fault they show.
 
 ### Beamformer
 
+- Shots ended by `CMD.ABORT` or the watchdog and armed again can fire closer
+  together than the smallest T_PRF_MIN of the build, so more shot windows are
+  open than complete shots can open. The block then loses the pending pulses
+  of an earlier shot, while step 3 of the specification's time base sets no
+  bound on the open windows. `t_tx_abort_overlap` fails at every build, and
+  `t_event_timing` at NCH 128, NBEAM 8 and CLK_PER_SAMPLE 8, where four
+  windows are open against three.
 - The gate A time-of-flight target is missed at both CI builds after two
   attempts: 50 of 54 point reflectors (92.6%) at the default build and 51 of
   54 (94.4%) in the 16-channel corner, against the geometric round trip. The
@@ -384,10 +391,11 @@ hang.
   with NBEAM 8 and CLK_PER_SAMPLE 8) run lint and the top-level suite, the last
   in the simulator only, because its Verilator build and run take about
   24 minutes. Their scenes and unit testbenches are not run. NLAW 32 with
-  NBEAM 8 passes the whole top-level suite in both the simulator and Verilator
-  (48 of 48 each, `make tb-test NLAW=32 NBEAM=8 CLK_PER_SAMPLE=8` with
-  `TB_SIMS=sim` and `TB_SIMS=verilator`, the Verilator build taking
-  91 minutes); CI does not build it.
+  NBEAM 8 passed the 48 top-level tests that the suite had before
+  `t_tx_overlap` and `t_abort_trunc_gate` in both the simulator and Verilator
+  (`make tb-test NLAW=32 NBEAM=8 CLK_PER_SAMPLE=8` with `TB_SIMS=sim` and
+  `TB_SIMS=verilator`, the Verilator build taking 91 minutes), and those two
+  pass there in the simulator; CI does not build it.
 - Synthesis builds the whole block for 97% of the period, because with the
   aim at the full period its verdict swung between +15 ps and -120 ps across
   small RTL changes. The latest paths are adder-tree levels of the FIR. Before
