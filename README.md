@@ -345,11 +345,17 @@ details.
 
 Checks that fail and are kept, missed targets and open weaknesses. The
 machine-readable list that the test targets consult is `dv/known_issues.tsv`.
-No test fails at the builds that CI runs, and we know of no data corruption or
-hang.
+At the builds that CI runs one test fails, `t_event_timing`, because of its
+fire check (see Beamformer below), and we know of no data corruption or hang.
 
 ### Beamformer
 
+- `t_event_timing` fails at both CI builds. Its fire check keeps one pulse
+  window per channel and moves it to the newest shot, but channel 0 of its
+  transmit law has TX_DELAY 4,090 and its shots fire closer than TX_WINDOW.
+  The block fires that pulse 4,092 cycles after the earlier shot's fire
+  strobe, as the specification requires, and the check reports it as
+  unexpected.
 - The gate A time-of-flight target is missed at both CI builds after two
   attempts: 50 of 54 point reflectors (92.6%) at the default build and 51 of
   54 (94.4%) in the 16-channel corner, against the geometric round trip. The
