@@ -74,6 +74,13 @@ sample n. Every later unit takes one slot per cycle, so the datapath is busy
 that travel the same pipeline, in order with data slots. The record sample
 range is -R to L + R - 1, with R = ``roll(CLK_PER_SAMPLE)``.
 
+A strobe that comes early (``ERR.STROBE``) can arrive while the slots of the
+sample before it are still being issued. ``npa_seq_slot`` queues such samples
+and issues them in order, and ``npa_seq`` goes idle only in the cycle in which
+the record's last slot is issued, so the next setup and fire never meet a
+queued sample. With strobes at least ``CPS`` apart that cycle is
+t_last + ``NBEAM``.
+
 Signals between units
 ---------------------
 

@@ -200,6 +200,7 @@ module npa_seq
   logic accept;
   logic fire_now;
   logic win_strobe;
+  logic slot_last_next;
 
   assign busy = state_q == SeqSetup || state_q == SeqWait || state_q == SeqAcquire;
   assign idle_like = state_q == SeqIdle || state_q == SeqHold;
@@ -361,11 +362,13 @@ module npa_seq
               end
             end
           end
+          // Strobes that came early can leave samples queued for their slots, and the shot ends
+          // only with its last slot, so the next setup never meets them.
           if (last_seen_q) begin
-            if (tail_q <= TailW'(1)) begin
-              state_d = SeqIdle;
-            end else begin
+            if (tail_q > TailW'(1)) begin
               tail_d = tail_q - 1'b1;
+            end else if (slot_last_next) begin
+              state_d = SeqIdle;
             end
           end
         end
@@ -431,7 +434,8 @@ module npa_seq
       .sweep_mark_i(sweep_mark),
       .ovr_strobe_i(ovr_strobe_i),
       .slot_valid_o(slot_valid_o),
-      .slot_tag_o  (slot_tag_o)
+      .slot_tag_o  (slot_tag_o),
+      .last_next_o (slot_last_next)
   );
 
   // WATCHDOG GAP

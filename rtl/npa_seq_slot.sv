@@ -22,12 +22,14 @@ module npa_seq_slot
 
     // SLOTS
     output logic      slot_valid_o,
-    output slot_tag_t slot_tag_o
+    output slot_tag_t slot_tag_o,
+    output logic      last_next_o  // the last slot of the record comes next cycle
 );
 
   localparam int unsigned PendW = 16;
   localparam logic signed [NIdxW-1:0] FirstN = -NIdxW'(roll(CLK_PER_SAMPLE));
   localparam logic [BeamW-1:0] LastBeam = BeamW'(NBEAM - 1);
+  localparam logic [BeamW-1:0] BeforeLastBeam = BeamW'(NBEAM > 1 ? NBEAM - 2 : 0);
 
   logic        [PendW-1:0] pend_q;
   logic        [PendW-1:0] pend_d;
@@ -128,6 +130,8 @@ module npa_seq_slot
   end
 
   assign slot_valid_o = slot_valid_q;
+  assign last_next_o  = NBEAM > 1 && slot_valid_q && slot_q.kind == SlotData && slot_q.last &&
+      slot_q.beam == BeforeLastBeam;
 
   always_comb begin
     slot_tag_o     = slot_q;
