@@ -608,10 +608,12 @@ pipeline behind earlier shots, which complete normally. The block disarms and
 ``IRQ.ABORT_END`` is raised when the sequencer is idle again.
 
 The pulses of a shot that has fired still come after an abort or the watchdog
-has ended it. To keep them, an arm acted on before cycle t_F + TX_WINDOW of a
-shot that fired in cycle t_F < x and was ended by an abort or the watchdog acted
-on in cycle x (x = w for the watchdog) waits, and takes effect in cycle
-t_F + TX_WINDOW. No later shot can then fire while its pulses are due.
+has ended it. To keep them, an arm acted on after cycle x and before cycle
+t_F + TX_WINDOW of a shot that fired in cycle t_F < x and was ended by an abort
+or the watchdog acted on in cycle x (x = w for the watchdog) waits, and takes
+effect in cycle t_F + TX_WINDOW. No later shot can then fire while its pulses
+are due. An abort, the watchdog or a disarm drops an arm that is waiting,
+whether for these pulses or for the sequencer.
 
 Registers
 ---------
@@ -728,7 +730,7 @@ ERR.CLAMP                                  a clamped delay of sample n of beam b
 ERR.START_CLAMP                            a write with h of ``START_DELAY`` below R        h + 1
 ERR.ARM_REFUSED                            an arm acted on in cycle x with an active        x + 1
                                            ``SEQ_LEN`` of zero (x = h + 2 unless the arm
-                                           waits for the sequencer)
+                                           waits)
 ERR.WDOG, IRQ.ABORT_END                    the first cycle w in which a shot is in progress w + 1
                                            and no strobe came in cycles w - ``WDOG`` to w
 IRQ.ABORT_END                              a ``CMD.ABORT`` write with h, with or without a  h + 3

@@ -68,9 +68,10 @@ package npa_pkg;
   endfunction
 
   // TRANSMIT SHOT ROWS
-  // Shortest fire to fire spacing in cycles with strobes at least cps apart and no abort:
-  // the last strobe of a shot with S = R and L = 64 comes (2R + 64 + D_MIN - 1) cps after
-  // its fire, the next trigger nbeam cycles later, and its fire T_SETUP + 1 after that.
+  // Shortest fire to fire spacing in cycles with strobes at least cps apart: the last strobe
+  // of a shot with S = R and L = 64 comes (2R + 64 + D_MIN - 1) cps after its fire, the next
+  // trigger nbeam cycles later, and its fire T_SETUP + 1 after that. An arm after an aborted
+  // shot waits for the shot's window to close, so an abort does not bring fires closer.
   function automatic int unsigned fire_gap_min(input int unsigned cps, input int unsigned nbeam);
     return TSetup + 1 + nbeam + (2 * roll(cps) + RecLenMin + DMin - 1) * cps;
   endfunction

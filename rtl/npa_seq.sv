@@ -85,11 +85,13 @@ module npa_seq
   localparam int unsigned StrobeCntW = 18;  // strobes from the fire, S + L + R + D_MIN < 2^18
   localparam int unsigned TailW = $clog2(CLK_PER_SAMPLE) + 1;
   localparam int unsigned GapW = 32;
+  localparam int unsigned TxLeftW = $clog2(TxWindow);
 
   localparam logic [SetupCntW-1:0] DecideCnt = SetupCntW'(1 + LawRdLat);
   localparam logic [SetupCntW-1:0] PushCnt = SetupCntW'(TSetup - 1);
   localparam logic [SetupCntW-1:0] LastSetupCnt = SetupCntW'(TSetup);
   localparam logic [TailW-1:0] TailStart = TailW'(NBEAM - 1);
+  localparam logic [TxLeftW-1:0] TxLeftStart = TxLeftW'(TxWindow - 1);
 
   // STATE
   seq_state_e                             state_q;
@@ -116,6 +118,10 @@ module npa_seq
   logic        [     TailW-1:0]           tail_d;
   logic        [      GapW-1:0]           gap_q;
   logic        [      GapW-1:0]           gap_d;
+  logic        [   TxLeftW-1:0]           tx_left_q;  // cycles to the end of the last fire's window
+  logic        [   TxLeftW-1:0]           tx_left_d;
+  logic                                   tx_hold_q;  // that shot was ended with pulses due
+  logic                                   tx_hold_d;
 
   // SETUP
   logic                                   seq_rd_q;
@@ -200,15 +206,20 @@ module npa_seq
   logic accept;
   logic fire_now;
   logic win_strobe;
+  logic shot_cut;
+  logic tx_wait;
   logic slot_last_next;
 
   assign busy = state_q == SeqSetup || state_q == SeqWait || state_q == SeqAcquire;
   assign idle_like = state_q == SeqIdle || state_q == SeqHold;
   assign cmd_any = cmd_arm_i || cmd_disarm_i || cmd_abort_i;
-  assign arm_go = (cmd_arm_i || arm_pending_q) && idle_like && !cmd_disarm_i && !cmd_abort_i;
+  assign arm_go = (cmd_arm_i || arm_pending_q) && idle_like && !tx_wait && !cmd_disarm_i &&
+      !cmd_abort_i;
   assign trig_now = armed_q && !cmd_any && !arm_go && trig_src;
   assign wdog_hit = busy && wdog_cycles_i != '0 && !strobe_i && gap_q >= wdog_cycles_i;
   assign abort_now = cmd_abort_i || wdog_hit;
+  assign shot_cut = abort_now && state_q == SeqAcquire && !last_seen_q;
+  assign tx_wait = tx_hold_q && tx_left_q != '0;
 
   always_comb begin
     state_d          = state_q;
@@ -438,6 +449,25 @@ module npa_seq
       .last_next_o (slot_last_next)
   );
 
+  // PULSE WINDOW OF THE LAST FIRE
+  // An arm after a shot that an abort or the watchdog ended waits until the shot's pulse window
+  // has closed. npa_tx keeps rows only for shots at least a busy time apart, and a shot fired
+  // sooner could take the row of one whose pulses are still due.
+  always_comb begin
+    tx_left_d = tx_left_q;
+    tx_hold_d = tx_hold_q;
+    if (fire_now) begin
+      tx_left_d = TxLeftStart;
+    end else if (tx_left_q != '0) begin
+      tx_left_d = tx_left_q - 1'b1;
+    end
+    if (shot_cut) begin
+      tx_hold_d = 1'b1;
+    end else if (tx_left_q == '0) begin
+      tx_hold_d = 1'b0;
+    end
+  end
+
   // WATCHDOG GAP
   always_comb begin
     gap_d = gap_q;
@@ -463,6 +493,8 @@ module npa_seq
       last_seen_q      <= 1'b0;
       tail_q           <= '0;
       gap_q            <= '0;
+      tx_left_q        <= '0;
+      tx_hold_q        <= 1'b0;
       seq_rd_q         <= 1'b0;
       tx_law_q         <= '0;
       rx_law_q         <= '0;
@@ -492,6 +524,8 @@ module npa_seq
       last_seen_q      <= last_seen_d;
       tail_q           <= tail_d;
       gap_q            <= gap_d;
+      tx_left_q        <= tx_left_d;
+      tx_hold_q        <= tx_hold_d;
       seq_rd_q         <= seq_rd_d;
       tx_law_q         <= tx_law_d;
       rx_law_q         <= rx_law_d;
@@ -531,7 +565,9 @@ module npa_seq
   assign pos_o          = 16'(pos_q);
 
   // ASSERTIONS
-  logic [15:0] push_gap_q;
+  logic [     15:0] push_gap_q;
+  logic [TxLeftW:0] fire_age_q;  // cycles since the last fire, saturating
+  logic             fire_cut_q;  // that shot was ended before its last strobe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -540,6 +576,24 @@ module npa_seq
       push_gap_q <= '0;
     end else if (push_gap_q != '1) begin
       push_gap_q <= push_gap_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_age_q <= '1;
+      fire_cut_q <= 1'b0;
+    end else begin
+      if (fire_now) begin
+        fire_age_q <= (TxLeftW + 1)'(1);
+      end else if (fire_age_q != '1) begin
+        fire_age_q <= fire_age_q + 1'b1;
+      end
+      if (fire_now) begin
+        fire_cut_q <= 1'b0;
+      end else if (shot_cut) begin
+        fire_cut_q <= 1'b1;
+      end
     end
   end
 
@@ -556,11 +610,14 @@ module npa_seq
   `NPA_ASSERT(pos_range_a, armed_q |-> 32'(pos_q) < NLAW)
   `NPA_ASSERT(desc_in_setup_a, desc_valid_o |-> state_q == SeqSetup)
   `NPA_ASSERT(window_start_a, accept |-> 32'(settings_i.start_delay) >= RollR)
+  `NPA_ASSERT(fire_after_cut_a, fire_now |-> !fire_cut_q || 32'(fire_age_q) >= TxWindow)
   `NPA_ASSERT_KNOWN(state_known_a, state_q)
   `NPA_ASSERT_KNOWN(fire_known_a, fire_o)
   `NPA_COVER(overrun_c, ev_overrun_o)
   `NPA_COVER(hold_c, state_q == SeqHold)
   `NPA_COVER(skip_c, ev_skip_bank_o || ev_skip_split_o)
   `NPA_COVER(wdog_c, ev_wdog_o)
+  `NPA_COVER(arm_wait_c, cmd_arm_i && idle_like && tx_wait && !cmd_disarm_i && !cmd_abort_i)
+  `NPA_COVER(arm_after_wait_c, arm_go && tx_hold_q)
 
 endmodule
