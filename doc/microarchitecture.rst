@@ -189,23 +189,65 @@ shot allows, with S = R and L = 64 (``fire_gap_min`` and ``tx_rows`` in
    rows = ceil((TX_WINDOW - 1) / gap)
 
 T_TX is the same for both shots and drops out. The gap assumes strobes at
-least ``CPS`` apart and no abort.
+least ``CPS`` apart. An abort does not shorten it, because an arm after an
+aborted shot waits until that shot's window has closed (see below).
 
 =================================  =====  ====  =================================
 Build                              gap    Rows  Flip-flops at ``NCH``
 =================================  =====  ====  =================================
 ``CPS`` 4, ``NBEAM`` 4 (default)   857    5     5,190 at 64
 ``CPS`` 2, ``NBEAM`` 1             588    7     1,866 at 16
+``CPS`` 2, ``NBEAM`` 1 (largest)   588    7     13,626 at 128
 ``CPS`` 8, ``NBEAM`` 8             1393   3     6,865 at 128
 =================================  =====  ====  =================================
 
 Rows are taken in turn. Every row lives for the same number of cycles, so
 the next row in turn is either free or holds the oldest shot. A fire that
 finds it open replaces that shot, which then fires nothing from cycle
-t_F + T_TX + 1 of the new shot on. This needs fires closer than the gap,
-which only strobes that came early (``ERR.STROBE``) or an abort followed by
-a new arm can give. ``row_kept_a`` checks, from the fire input alone, that
-a row is replaced only after such a fire.
+t_F + T_TX + 1 of the new shot on. This needs fires closer than the gap by
+more than the rounding of the row count leaves, which only strobes that came
+early (``ERR.STROBE``) can give. The specification leaves the pulses of open
+windows unspecified in that case.
+
+The checks in ``npa_tx`` work from the fire input alone:
+
+- ``fire_in_window_a``: a pulse comes at most TX_WINDOW cycles after the
+  latest fire.
+- ``row_window_a``: a row is open for exactly TX_WINDOW - 1 cycles after
+  each load, counted apart from the pulse index.
+- ``row_kept_a``: a row is replaced only after a fire closer than the gap,
+  and ``row_lost_c`` covers the replacement.
+
+Arm after an abort
+~~~~~~~~~~~~~~~~~~
+
+An abort or the watchdog ends a shot but not its pulses. If a new arm took
+effect at once, the next shot could fire one setup later and take the row of
+a shot whose pulses are still due. ``npa_seq`` therefore holds such an arm
+until the aborted shot's window has closed.
+
+- ``tx_left_q`` (12 bits) is loaded at every fire. It reads TX_WINDOW - 1
+  in cycle t_F + 1 and counts down to zero, which it reaches in cycle
+  t_F + TX_WINDOW.
+- ``tx_hold_q`` is set when an abort or the watchdog ends a shot that has
+  fired, that is, when one is acted on in the acquire state up to t_last.
+  It clears when ``tx_left_q`` is zero.
+- An arm, written or pending, takes effect only while ``tx_hold_q`` is clear
+  or ``tx_left_q`` is zero. Until then it stays pending, and a disarm or an
+  abort drops it as before. A waiting arm therefore takes effect in cycle
+  t_F + TX_WINDOW, restarts the PRF timer there, and is refused there if
+  ``SEQ_LEN`` is zero. The next trigger is accepted in t_F + TX_WINDOW + 1
+  at the earliest.
+
+An abort after t_last ends nothing and sets no hold. It sends the sequencer
+idle before t_last + ``NBEAM``, so at ``NBEAM`` 5 to 8 a new arm can bring
+the next fire at most ``NBEAM`` - 4 cycles inside the gap. The rounding of
+the row count leaves 75 cycles or more at every such build, which covers a
+full ring of such fires.
+
+The hold costs 13 flip-flops. ``fire_after_cut_a`` checks that no shot fires
+within TX_WINDOW cycles of one that an abort ended, and ``arm_wait_c`` and
+``arm_after_wait_c`` cover an arm that waits and the cycle it takes effect.
 
 Delay RAM
 ---------

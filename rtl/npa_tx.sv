@@ -179,21 +179,37 @@ module npa_tx
     end
   end
 
-  for (genvar r = 0; r < Rows; r++) begin : g_late
+  // Row age, counted apart from the pulse index
+  for (genvar r = 0; r < Rows; r++) begin : g_check
+    logic [GapW-1:0] age_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q <= '1;
+      end else if (fire_i && row_q == RowW'(r)) begin
+        age_q <= GapW'(1);
+      end else if (age_q != '1) begin
+        age_q <= age_q + 1'b1;
+      end
+    end
+
     assign row_late[r] = |row_hit[r] && count_q[r] > CountW'(TxWindow - 8);
+
+    `NPA_ASSERT(row_window_a, open_q[r] == (age_q < GapW'(TxWindow)))
   end
 
   `NPA_ASSERT_INIT(nch_param_a, NCH >= 1 && NCH <= MaxNch)
   `NPA_ASSERT_INIT(rows_param_a, Rows >= 1 && Rows * GapMin >= TxWindow - 1)
   `NPA_ASSERT_INIT(delay_param_a, (1 << DelayW) == TxWindow && GapMin < (1 << GapW) - 1)
-  `NPA_ASSERT(quiet_after_window_a, !$past(|open_q) && !$past(fire_i) |-> fire_o == '0)
-  // The oldest shot loses pulses only after a fire closer than GapMin to the one before,
-  // within the window of that shot.
+  `NPA_ASSERT(fire_in_window_a, |fire_o |-> fire_gap_q <= GapW'(TxWindow))
+  // A shot loses pulses only to a fire closer than GapMin to the one before, within its own
+  // window, and only strobes that come early bring fires close enough for that.
   `NPA_ASSERT(row_kept_a, row_lost |-> short_fire || short_age_q < GapW'(TxWindow - 1))
   `NPA_ASSERT_KNOWN(fire_known_a, fire_o)
   `NPA_ASSERT_KNOWN(cut_known_a, ev_tx_cut_o)
   `NPA_COVER(cut_c, ev_tx_cut_o)
   `NPA_COVER(long_delay_c, |row_late)
   `NPA_COVER(rows_overlap_c, $countones(open_q) >= 2)
+  `NPA_COVER(row_lost_c, row_lost)
 
 endmodule
