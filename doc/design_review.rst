@@ -509,3 +509,92 @@ the five findings were shown in simulation before the fix.
        reset. They are written before use, so no output was wrong.
      - Reset added to each of them.
      - make test BLOCK=txc (t_txc_random_init)
+
+Review of the transmit rows
+---------------------------
+
+The ring of shot rows in ``npa_tx`` fixed the first row below, and the gate
+TRUNC and layout constraint faults were fixed with it. The change was then read
+against the specification by a reviewer who had not written it, working
+concrete cases cycle by cycle, which gave the rows from TR4 on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - TR1
+     - high
+     - Default build at the shortest trigger period (860 cycles) with
+       transmit delays above 857 cycles. ``npa_tx`` kept one running row
+       and loaded the next shot over it at the fire, so every pulse still due
+       from the earlier shot was lost.
+     - A ring of shot rows, one per shot whose window is open, sized from the
+       shortest fire spacing (5 rows at the default build, 7 at ``CPS`` 2).
+     - t_tx_overlap
+   * - TR2
+     - medium
+     - A record that dropped data beats at a full output FIFO and was then
+       aborted or stopped by the watchdog. Beat 0 TRUNC of its gate result
+       read 0 while its closing beat had TRUNC set, because the abort marker
+       cleared the flag and the truncation reached the gates only with the
+       end item.
+     - The output stage flags every sample item from the first dropped beat
+       on, and the gate unit copies the held flag into the result on the end
+       item or the abort marker.
+     - t_abort_trunc_gate
+   * - TR3
+     - medium
+     - A unit laid out alone takes ``rst_ni`` from the block's reset
+       synchronizer, but the layout constraints made ``rst_ni`` a false path,
+       which removed the recovery and removal checks of the unit's whole
+       reset tree.
+     - In the layout constraints, ``rst_ni`` is a false path only in layouts
+       that contain the reset synchronizer, and otherwise keeps the input
+       delays of the other inputs.
+     - make pnr-check
+   * - TR4
+     - medium
+     - Default build, shots A to D fire 860 cycles apart. Firmware aborts D
+       just after its fire and arms again at once, and with a small
+       ``PRF_PERIOD`` two more shots fire about 71 cycles apart. They take
+       the fifth row and then A's row, so A's pulses with TX_DELAY near 3,870
+       never fire, and nothing is flagged.
+     - An arm acted on before cycle t_F + TX_WINDOW of a shot that an abort
+       or the watchdog ended waits, and takes effect in that cycle.
+       ``npa_seq`` counts the window from every fire.
+     - t_tx_abort_rearm
+   * - TR5
+     - low
+     - Strobes that come early can bring fires closer than T_PRF_MIN, so a
+       row can still be replaced.
+     - No RTL change. The Errors table leaves the pulses of shots whose
+       window is open unspecified after ``ERR.STROBE``.
+     - none
+   * - TR6
+     - medium
+     - No test ran shots whose pulse windows overlap, so the ring was never
+       exercised.
+     - A sweep at T_PRF_MIN with long transmit delays, five windows open at
+       once at the default build and seven at ``CPS`` 2.
+     - t_tx_overlap
+   * - TR7
+     - low
+     - Weak checks in ``npa_tx``. ``quiet_after_window_a`` held by
+       construction, the window check of the single row had no replacement,
+       and no cover reached a replaced row.
+     - ``fire_in_window_a`` (a pulse needs a fire within TX_WINDOW cycles),
+       ``row_window_a`` (a row is open exactly TX_WINDOW - 1 cycles after its
+       load) and ``row_lost_c``. ``row_kept_a`` stays.
+     - make test (assertions on), make coverage
+   * - TR8
+     - low
+     - The flip-flop table of the transmit rows lacked the largest build,
+       ``NCH`` 128 at ``CPS`` 2 with 7 rows (13,626 flip-flops against 5,190
+       at the default build).
+     - Row added to the table in the microarchitecture.
+     - none (document)
