@@ -288,11 +288,11 @@ NLAW 256) unless the row says otherwise.
 | Line and branch coverage of `rtl/npa.f` | 90% | 99.4% lines, 99.6% branches, 55 of 55 cover points | `make coverage` |
 | Formal proofs (FIFO order, register port, streams, shot timing, record framing through the echo processing, gate descriptor queue) | proved or bounded, stated depth | 6 full proofs, 7 bounded at depths 28 to 128, 8 reach tasks | `make formal` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 20 killed, 10 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
-| Synthesis at 384 MHz, slow corner | no negative slack | +78.8 ps by the synthesis layout estimate (built for 97% of the period), 810,263 cells, 159,748 flops, 538 macros | `make synth` |
+| Synthesis at 384 MHz, slow corner | no negative slack | +82.0 ps by the synthesis layout estimate (built for 97% of the period), 824,730 cells, 162,380 flops, 538 macros | `make synth` |
 | Delay RAM macros at DLY_DEPTH 512 | no delay RAM in flops | 128 macros, two per lane, +51.6 ps by the estimate, 801,309 cells, 410 macros | `make synth DLY_DEPTH=512` |
-| Layout of the reduced block (NCH 16, NBEAM 1, DLY_DEPTH 256, NLAW 32), `npa_post` (NBEAM 4), `npa_dgen` (NCH 64, NBEAM 4) and `npa_sum` (NCH 64) at 2,600 ps | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, no DRC violation, setup and hold met at WC and BC in all four on this RTL; reduced block +175.5 ps setup, +14.5 ps hold (BC); worst of the units +168.8 ps setup (`npa_dgen`), +13.8 ps hold (`npa_sum`, BC) | `make pnr` |
+| Layout of the reduced block (NCH 16, NBEAM 1, DLY_DEPTH 256, NLAW 32), `npa_post` (NBEAM 4), `npa_dgen` (NCH 64, NBEAM 4) and `npa_sum` (NCH 64) at 2,600 ps, `rst_ni` timed as an input in the units | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | met in all four on this RTL; reduced block +107.0 ps setup (WC), +13.7 ps hold (BC); worst of the units +113.9 ps setup, +8.6 ps hold (both `npa_sum`); worst recovery +785.5 ps (`npa_dgen`, WC), worst removal +52.2 ps (`npa_sum`, BC) | `make pnr-check` |
 | Routed netlists equal to their RTL, every x of the RTL required to agree | proved | `npa_post`, `npa_dgen` and `npa_sum` proved. The reduced block's routed netlist is proved equal register by register to its synthesized netlist (104 s), whose proof against the RTL gave no answer within 3,600 s; split by hierarchy, seven of its eight units and the top's glue are proved equal to their RTL, but `npa_chan` and the flat netlist against the one with the units kept ended without an answer | `make pnr-equiv`, `make pnr-equiv-synth-top`, `make pnr-equiv-hier-top` |
-| Synthesized netlist of the default build, from X through reset and one shot | passes, control outputs known | passes on this RTL, 810,263 cells and 538 macros, 32,477 cycles, every control output known from the end of reset | `make gls` |
+| Synthesized netlist of the default build, from X through reset and one shot | passes, control outputs known | passes on this RTL, 32,477 cycles, every control output known from the end of reset; `make gls-rtl` gives the same count | `make gls` |
 
 ### TFM engine
 
@@ -314,8 +314,8 @@ CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096.
 | Formal proofs (image memory schedule, register slave, output framing) | proved or bounded, stated depth | 10 of 10: 5 full proofs, 5 reach tasks | `make formal BLOCK=tfm` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=tfm`, `make mutant-proofs BLOCK=tfm` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +99.0 ps by the synthesis layout estimate (built for 97% of the period), 780,885 cells, 184,238 flops, 192 macros; worst unbuffered -54.2 ps (capture lane DC update) | `make synth BLOCK=tfm` |
-| Layout of the reduced engine (NCH 16, CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096) and of `npa_tfm_dgen`, `npa_tfm_sum`, `npa_tfm_capture_lane`, `npa_tfm_accum` and `npa_tfm_out` at the default build, at 2,600 ps | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all six at the first attempt; worst setup +96.4 ps (`npa_tfm_accum`, WC), worst hold +8.9 ps (reduced engine, BC) | `make pnr-check BLOCK=tfm` |
-| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | all six proved: the five units in 20 to 789 s, the reduced engine in 2,484 s through its copy with true synchronizer flip-flops, which is proved equal to the routed netlist register by register in 126 s | `make pnr-equiv BLOCK=tfm` |
+| Layout of the reduced engine (NCH 16, CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096) and of `npa_tfm_dgen`, `npa_tfm_sum`, `npa_tfm_capture_lane`, `npa_tfm_accum` and `npa_tfm_out` at the default build, at 2,600 ps, `rst_ni` timed as an input in the units | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | all six met; worst setup +143.1 ps (`npa_tfm_dgen`, WC), worst hold +8.9 ps (reduced engine, BC), worst recovery +1,085.6 ps (reduced engine, WC), worst removal +50.8 ps (`npa_tfm_capture_lane`, BC) | `make pnr-check BLOCK=tfm` |
+| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | all six proved: the five units in 6 to 124 s, the reduced engine in about 600 s through the copy of its synthesized netlist with true synchronizer flip-flops, which is proved equal to the routed netlist register by register in 52 s | `make pnr-equiv BLOCK=tfm` |
 | Synthesized reduced engine from X, one frame of two transmits with output backpressure, beats against the C++ model | passes, control outputs known | passes, 4,282 cycles, 16 beats, every control output known; the same on the RTL | `make gls BLOCK=tfm`, `make gls-rtl BLOCK=tfm` |
 
 ### Coded transmit beamformer
@@ -398,12 +398,13 @@ below, and we know of no data corruption or hang beyond the fault they show.
   pass there in the simulator; CI does not build it.
 - Synthesis builds the whole block for 97% of the period, because with the
   aim at the full period its verdict swung between +15 ps and -120 ps across
-  small RTL changes. The latest paths are adder-tree levels of the FIR. Before
-  buffering, synthesis reports up to -350 ps on the output FIFO's tag register
-  that fans out to 64 macros and -269 ps on the law memory address, and -137
-  and -117 ps inside the FIR and Hilbert adder trees. Layout buffers those
-  nets. At DLY_DEPTH 512 the estimate is +51.6 ps and the worst unbuffered
-  path -333.2 ps.
+  small RTL changes. The latest paths are adder-tree levels of the FIR and the
+  DC update of the channel trims. Before buffering, synthesis reports up to
+  -227 ps on the output FIFO's staging buffer, whose count register fans out
+  to 64 macros, and -151 and -122 ps inside the Hilbert and FIR adder trees.
+  Layout buffers those nets. At DLY_DEPTH 512 the estimate was +51.6 ps and
+  the worst unbuffered path -333.2 ps on the RTL before the transmit rows,
+  and that build was not synthesized again.
 - The routed netlist of the reduced block is proved equal, register by
   register, to its synthesized netlist (104 s), but the proof of that netlist
   against the RTL with every x required to agree gave no answer within its
