@@ -289,9 +289,9 @@ NLAW 256) unless the row says otherwise.
 | Formal proofs (FIFO order, register port, streams, shot timing, record framing through the echo processing, gate descriptor queue) | proved or bounded, stated depth | 6 full proofs, 7 bounded at depths 28 to 128, 8 reach tasks | `make formal` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 20 killed, 10 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +82.0 ps by the synthesis layout estimate (built for 97% of the period), 824,730 cells, 162,380 flops, 538 macros | `make synth` |
-| Delay RAM macros at DLY_DEPTH 512 | no delay RAM in flops | 128 macros, two per lane, +51.6 ps by the estimate, 801,309 cells, 410 macros | `make synth DLY_DEPTH=512` |
+| Delay RAM macros at DLY_DEPTH 512 | no delay RAM in flops | 128 macros, two per lane, +116.7 ps by the estimate, 818,445 cells, 410 macros | `make synth DLY_DEPTH=512` |
 | Layout of the reduced block (NCH 16, NBEAM 1, DLY_DEPTH 256, NLAW 32), `npa_post` (NBEAM 4), `npa_dgen` (NCH 64, NBEAM 4) and `npa_sum` (NCH 64) at 2,600 ps, `rst_ni` timed as an input in the units | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | met in all four on this RTL; reduced block +107.0 ps setup (WC), +13.7 ps hold (BC); worst of the units +113.9 ps setup, +8.6 ps hold (both `npa_sum`); worst recovery +785.5 ps (`npa_dgen`, WC), worst removal +52.2 ps (`npa_sum`, BC) | `make pnr-check` |
-| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | `npa_post`, `npa_dgen` and `npa_sum` proved. The reduced block's routed netlist is proved equal register by register to its synthesized netlist (104 s), whose proof against the RTL gave no answer within 3,600 s; split by hierarchy, seven of its eight units and the top's glue are proved equal to their RTL, but `npa_chan` and the flat netlist against the one with the units kept ended without an answer | `make pnr-equiv`, `make pnr-equiv-synth-top`, `make pnr-equiv-hier-top` |
+| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | all four proved on this RTL. The reduced block through the copy of its synthesized netlist with true synchronizer flip-flops (1,147 s), which is proved equal to the routed netlist register by register (37 s) | `make pnr-equiv` |
 | Synthesized netlist of the default build, from X through reset and one shot | passes, control outputs known | passes on this RTL, 32,477 cycles, every control output known from the end of reset; `make gls-rtl` gives the same count | `make gls` |
 
 ### TFM engine
@@ -402,22 +402,8 @@ below, and we know of no data corruption or hang beyond the fault they show.
   DC update of the channel trims. Before buffering, synthesis reports up to
   -227 ps on the output FIFO's staging buffer, whose count register fans out
   to 64 macros, and -151 and -122 ps inside the Hilbert and FIR adder trees.
-  Layout buffers those nets. At DLY_DEPTH 512 the estimate was +51.6 ps and
-  the worst unbuffered path -333.2 ps on the RTL before the transmit rows,
-  and that build was not synthesized again.
-- The routed netlist of the reduced block is proved equal, register by
-  register, to its synthesized netlist (104 s), but the proof of that netlist
-  against the RTL with every x required to agree gave no answer within its
-  3,600 s budget (7.1 GB). Split by hierarchy (`make pnr-equiv-hier-top`), a
-  synthesis with the units kept has `npa_regs`, `npa_seq`, `npa_tx`,
-  `npa_dgen`, `npa_sum`, `npa_post`, `npa_gate` and the top's glue proved
-  equal to their RTL, but `npa_chan` gave no answer in two runs of 1,800 s (the
-  upper bits of the lanes' gain-trim products stay open), and the flat netlist
-  that was laid out did not pair with the one with the units kept, because the
-  flat synthesis merged registers across unit borders. Closing the chain needs
-  `npa_chan` proved and a layout of the netlist with the units kept. No layout
-  takes an x of the RTL as a value left open any more (`PNR_X_OPEN` is empty).
-  The units' routed netlists are proved with every x required to agree.
+  Layout buffers those nets. At DLY_DEPTH 512 the estimate is +116.7 ps and
+  the worst unbuffered path -315.5 ps.
 - The output FIFO uses 64 register-file macros. The one-port macro with a
   staging buffer that the plan allows was not built. The RAM wrapper does not
   use fakeregfile_128x64, whose pins the router cannot reach cleanly, so RAMs
