@@ -412,6 +412,18 @@ below, and we know of no data corruption or hang beyond the fault they show.
   because the FIR gained 32 antisymmetric coefficients and the Hilbert FIR
   grew to 16 coefficients. Each product is now formed from two partial
   products, which added about 27,000 cells to the default build.
+- Strobes that come early (ERR.STROBE) are the one way left for shots to fire
+  closer than the shortest spacing that `npa_tx` sizes its shot rows for, and
+  a fire that finds every row open ends the pulses of the oldest shot. The
+  specification leaves the pulses of open shots unspecified after such a
+  strobe, no test makes it happen, and the cover point `row_lost_c` is not
+  reached.
+- After strobes that came early, samples of a shot can wait in the slot issue
+  for longer than TX_WINDOW, because each takes `NBEAM` cycles. An abort ends
+  the shot at once, so an arm that takes effect before they have issued lets
+  the next shot's setup meet them. The delay generator's knot-source assertion
+  would flag it. Record content is unspecified after ERR.STROBE, and no test
+  covers this.
 - With NBEAM 1, a strobe that comes too early puts one beam's slots on
   consecutive cycles, which the two-cycle accumulate of the delay generator
   does not support. The specification leaves the content of such a record
