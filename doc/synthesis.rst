@@ -40,23 +40,24 @@ Output delay, max and min   520 ps and 0 ps, every output
 Results
 -------
 
-Both columns are the default build but for ``DLY_DEPTH``, on the same RTL. The
-first column is measured by ``make synth``, the second by
-``make synth DLY_DEPTH=512``.
+Both columns are the default build but for ``DLY_DEPTH``. The first column is
+measured by ``make synth`` on this RTL. The second was measured by
+``make synth DLY_DEPTH=512`` on the RTL before the transmit shot rows and was not
+run again on this RTL.
 
 ====================================  ===============  ===============
 Figure                                DLY_DEPTH 1024   DLY_DEPTH 512
 ====================================  ===============  ===============
-Cells                                 810,263          801,309
-Flops                                 159,748          159,610
-Cell area (um2)                       576,526          546,041
+Cells                                 824,730          801,309
+Flops                                 162,380          159,610
+Cell area (um2)                       578,506          546,041
 fakeregfile_64x64                     328              200
 fakeram7_256x256                      128              128
 fakeram7_128x64                       80               80
 fakeram7_256x32                       2                2
 Macros in all                         538              410
-Worst setup slack, estimate (ps)      +78.8            +51.6
-Worst setup slack, unbuffered (ps)    -350.3           -333.2
+Worst setup slack, estimate (ps)      +82.0            +51.6
+Worst setup slack, unbuffered (ps)    -227.1           -333.2
 ====================================  ===============  ===============
 
 The macros by RAM are the same in both builds but for the delay RAM.
@@ -82,9 +83,13 @@ fakeregfile_64x64 macros, 164 more in the default build, for about 30,000 um2
 more cell and macro area.
 
 Every lane keeps its delay RAM in macros, four at ``DLY_DEPTH`` 1024 and two at
-512. No delay RAM is built from flops. The flop count moves by 138 between the
-two builds, where delay RAMs in flops would add about half a million at
-``DLY_DEPTH`` 512.
+512. No delay RAM is built from flops. On the RTL on which both builds ran, the
+flop count moved by 138 between them, where delay RAMs in flops would add about
+half a million at ``DLY_DEPTH`` 512.
+
+The transmit shot rows, the sequencer's arm wait and last slot, and the TRUNC
+bit kept in the gate result after an abort add 14,467 cells and 2,632 flops to
+the default build, against 810,263 cells and 159,748 flops before them.
 
 Against the run before the aperture gain, the longer Hilbert FIR and the split
 accumulate (757,706 cells and 144,084 flops), the default build gained 24,636
@@ -102,9 +107,9 @@ The split filter products added 27,201 cells and 6,391 flops to the default
 build. The coefficient copies take 1,280 flops (64 FIR and 16 Hilbert
 coefficients of 16 bits), and the partial products about 5,000.
 
-A run takes about 2.5 minutes of CPU and 2.7 GB. On 8 shared cores it took
-about 4.5 minutes of wall time with both builds side by side, and 2.5 minutes
-alone.
+A run of the default build takes about 4 minutes of CPU (254 s) and 3.0 GB. On
+8 lightly loaded cores it took 114 s of wall time, beside the synthesis of a
+layout.
 
 Timing
 ------
@@ -125,7 +130,7 @@ it, on either side, and moved with small RTL changes: +15.4 ps before the
 sequencer fix of the empty sweep, then a miss of 120 ps in the aperture-gain
 product, then, with that product split, a miss of 34 ps in the FIR adder
 tree. ``make synth`` therefore aims at 97% of the period (78 ps), and the
-figures above count against the full period. Both builds meet the clock by the
+figures above count against the full period. Both columns meet the clock by the
 estimate. The latest paths are single adder-tree levels of the FIR, which
 synthesis builds as slow ripple adders for area, and the DC estimate update of
 the channel lanes. At ``DLY_DEPTH`` 512 the FIR level comes first as well
@@ -135,9 +140,9 @@ generator lanes (+77.1 ps). The paths of the default build:
 ==================================  ==============================================  ==========
 Start                               End                                             Slack (ps)
 ==================================  ==============================================  ==========
-``u_post.u_fir.tree_q[29][0]``      ``u_post.u_fir.tree_q[46][39]``                 +78.8
-``u_chan.mul_valid_q``              ``u_chan.g_lane[30].u_lane.u_trim.dc_q[31]``    +84.0
-``u_post.u_fir.tree_q[7][0]``       ``u_post.u_fir.tree_q[35][39]``                 +84.3
+``u_post.u_fir.tree_q[43][0]``      ``u_post.u_fir.tree_q[53][40]``                 +82.0
+``u_chan.mul_dc_shift_q[3]``        ``u_chan.g_lane[0].u_lane.u_trim.dc_q[31]``     +82.8
+``u_chan.mul_dc_shift_q[3]``        ``u_chan.g_lane[29].u_lane.u_trim.dc_q[31]``    +87.4
 ==================================  ==============================================  ==========
 
 The worst unbuffered endpoint of each module, default build:
@@ -145,23 +150,24 @@ The worst unbuffered endpoint of each module, default build:
 ============================  ======================================  ==========
 Module (instance)             Start                                   Slack (ps)
 ============================  ======================================  ==========
-output FIFO staging buffer    ``u_post.u_out.tag_q``                  -350.3
-law memory knot RAM address   ``u_regs.sweep_active_q``               -269.1
-npa_post_fir (``u_fir``)      ``u_post.u_fir.tree_q``                 -137.2
-npa_post_hilbert              ``u_post.u_hilbert.tree_q``             -117.0
-npa_sum_lane                  ``coef_q``                              -86.1
-npa_post_tcg                  ``u_post.u_tcg.gain_q``                 -25.9
-npa_post_norm (``u_norm``)    ``u_post.u_norm.recip_c_q``             -21.3
-npa_chan_trim (``u_trim``)    ``gain_q``                              +34.8
+output FIFO staging buffer    ``u_post.u_out.u_fifo.count_q``         -227.1
+npa_post_hilbert              ``u_post.u_hilbert.tree_q``             -150.6
+npa_post_fir (``u_fir``)      ``u_post.u_fir.term_q``                 -121.5
+npa_sum_lane                  ``coef_q``                              -111.9
+npa_post_tcg                  ``u_post.u_tcg.gain_q``                 -13.7
+law memory knot RAM address   ``u_regs.sweep_active_q``               +29.8
+npa_dgen_lane                 ``slope_top_q``                         +37.1
+npa_chan_trim (``u_trim``)    ``gain_q``                              +37.2
 ============================  ======================================  ==========
 
 With the coefficient copies beside the multipliers, the FIR and Hilbert
-figures start inside the adder trees and no longer at the shadow registers.
-The others start at a register that drives a multiplier's recoding logic or a
-row of macros through a net of 20 to 64 loads, which the estimate counts as
-buffered. The output FIFO's tag register
-now feeds 64 macros instead of 32, and its unbuffered figure is the worst. The unbuffered figures follow the choices that
-synthesis made for area and move by up to 250 ps between runs.
+figures start inside the filters (the FIR at its product terms) and no longer
+at the shadow registers. The others start at a register that drives a
+multiplier's recoding logic or a row of macros through a net of 20 to 64
+loads, which the estimate counts as buffered. The worst figure runs from the
+output FIFO's fill count into its two-entry staging buffer. The unbuffered
+figures follow the choices that synthesis made for area and move by up to
+250 ps between runs.
 
 Before the RAM wrapper dropped fakeregfile_128x64, we measured the margin with
 a copy of ``syn/npa.sdc`` at a shorter period,
@@ -205,14 +211,14 @@ appears among the latest paths by the estimate.
 Known issues
 ------------
 
-- The unbuffered slack is negative in the post filters, the aperture gain,
-  the TCG gain, the law memory address and the output FIFO (table above).
+- The unbuffered slack is negative in the output FIFO, the post filters, the
+  sum lanes' products and the TCG gain (table above).
   Layout has to buffer those nets. An earlier attempt registered the FIR and
   Hilbert coefficients and the TCG table once, at the head of ``npa_post``,
   and still fed whole multiplies from the copies. The estimate then missed by
   36 ps from a copy into a Hilbert product. The copies now sit beside the
   multipliers, one per multiplier pair, and each product is split in two
-  stages, which met the clock by the estimate (+78.8 ps).
+  stages, which meets the clock by the estimate (+82.0 ps).
 - The DC estimate update was the latest path before the 97% aim. Its shift
   select reaches all 64 lanes through a buffer tree of about
   250 ps. Each lane could register its own copy of the select from
