@@ -138,8 +138,8 @@ macros.
 
 - Registers need not pair one to one, because synthesis removes registers that
   nothing reads or that hold a constant from reset on, and merges equal ones.
-  In the reduced block synthesis removes 4,973 unread and 868 constant
-  register bits and merges 706 into others, of 52,480.
+  In the reduced block the netlist keeps 53,015 of the RTL's 59,637
+  register bits.
 - An x of the RTL must agree with the netlist in every value. No array read of
   the RTL can pass the end of its array at any build that CI runs: the FIFO
   and RAM wrappers read through tables padded to a power of two whose extra
@@ -182,90 +182,69 @@ and are proved in one step. The results of each step stay in ``equiv/`` (and
 Proof by hierarchy
 ~~~~~~~~~~~~~~~~~~
 
-The first step of ``top`` gives no answer within its budget (see the results),
-so we split it by hierarchy. ``make pnr-equiv-hier-top`` runs, in
-``equiv-hier/`` below the layout's folder:
-
-- a second synthesis of the reduced block (``synth-hier/``) with the same
-  cells, libraries, rules and constraints, in which the eight units listed in
-  ``PNR_UNITS_top`` stay modules with the names, ports and directions of their
-  RTL and no logic crosses their borders. The modules below a unit are
-  flattened into it, and the reset synchronizer into the top.
-- ``syn/pnr/split_modules.py``, which writes each module to a file of its own;
-  the two synchronizer flip-flops of the top are rewritten as in
-  ``sync_true.v``.
-- each unit against its RTL module at the parameters the top passes on
-  (``PNR_UNIT_PARAMS_*``), with every x required to agree and the RAM macros
-  compared at their pins, and the top's own glue against the top's RTL with
-  the eight units as black boxes, compared at their pins. The stages of this
-  synthesis are those of the whole design and a check of one module can't
-  read them, so these checks have no hints, except that ``npa_chan`` takes
-  the stages of a synthesis of ``npa_chan`` alone (``PNR_UNIT_HINTS_top``).
-  The check believes nothing in its hints, so they need not come from the
-  netlist that is proved.
-- the flat ``sync_true.v``, the copy of the netlist that was laid out,
-  against the netlist with the units kept, from the same reset, every power-up state of the first acting as some
-  power-up state of the second. The registers do not pair one to one: the flat
-  synthesis removes and merges registers over the borders of the units, which
-  the other cannot.
-
-Each unit takes its clear from the synchronizer, which is held low from
-power-up for at least the three cycles of ``rst_ni`` that every check
-assumes, and all units run on ``clk_i``. So if each step holds, the routed
-netlist acts as the RTL: routed netlist, ``sync_true.v``, netlist with the
-units kept, RTL unit by unit. Not every step holds yet (see the results).
+``make pnr-equiv-hier-top`` splits the first step of ``top`` by hierarchy, in
+``equiv-hier/`` below the layout's folder. It synthesizes the reduced block
+again with the eight units of ``PNR_UNITS_top`` kept as modules, proves each
+unit and the top's glue against their RTL, and proves the flat
+``sync_true.v`` against the netlist with the units kept. It was written for
+an earlier RTL, on which the first step, on a machine at a load of about 50,
+gave no answer within its 3,600 s budget. On this RTL the first step proves in
+one piece (see the results), so the split is not needed, and it was not run
+on this RTL.
 
 Results
 -------
 
 The figures below are of the RTL of this tree, laid out with the settings
-above. The rows of ``dgen`` and ``sum`` were measured by ``make pnr-check
-PNR_LAYOUTS="dgen sum"`` and ``make pnr-equiv`` on the constraints that time
-the units' ``rst_ni``. The rows of ``top`` and ``post`` are from their own
-runs described in the bullets, made before ``rst_ni`` of a unit was timed.
+and constraints above. Each row was measured by ``make pnr-check`` and ``make
+pnr-equiv`` with ``PNR_LAYOUTS`` naming the layout, ``dgen`` and ``sum`` in one
+run, ``top`` and ``post`` each in a run of its own.
 
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 Layout   Cells        Macros    Open     Router     Setup, WC   Hold, WC    Setup, BC   Hold, BC
          (synthesis)            nets     DRC        (ps)        (ps)        (ps)        (ps)
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
-top      282,577      184       0        0          +175.5      +44.7       +1,240.1    +14.5
+top      287,028      184       0        0          +107.0      +44.2       +1,216.2    +13.7
 dgen     243,425      0         0        0          +184.2      +60.8       +1,230.5    +21.9
 sum      163,469      0         0        0          +113.9      +37.0       +1,170.6    +8.6
-post     158,710      64        0        0          +190.7      +49.9       +1,372.6    +21.0
+post     158,709      64        0        0          +183.6      +44.9       +1,254.3    +20.4
 =======  ===========  ========  =======  =========  ==========  ==========  ==========  ==========
 
-Recovery and removal of the units laid out with ``rst_ni`` timed, from the
-path group ``asynchronous``:
+Recovery and removal, from the path group ``asynchronous``:
 
 =======  =============  ============  =============  ============
 Layout   Recovery, WC   Removal, WC   Recovery, BC   Removal, BC
          (ps)           (ps)          (ps)           (ps)
 =======  =============  ============  =============  ============
+top      +1,038.8       +115.3        +1,829.0       +54.0
 dgen     +785.5         +206.4        +1,479.4       +88.2
 sum      +1,576.8       +100.0        +1,868.1       +52.2
+post     +1,136.8       +340.2        +1,669.4       +152.0
 =======  =============  ============  =============  ============
 
-- Every layout routes every net with no router DRC violation, meets setup and
-  hold at both corners and passes ``check_layout.py``. ``dgen`` and ``sum``
-  also meet recovery and removal at both corners, at the first attempt. No
-  timing exception was added.
-- The run of ``post`` had the false path from ``rst_ni``, which removed the
-  recovery and removal checks of its whole reset tree, so they are not yet
-  measured for ``post``.
+- Every layout routes every net with no router DRC violation, meets setup,
+  hold, recovery and removal at both corners and passes ``check_layout.py``.
+  No timing exception was added.
+- In ``top`` the recovery and removal paths start at the reset synchronizer's
+  output (``u_reset_sync.sync_q``), in the units at ``rst_ni``.
 - ``post`` missed setup at WC by 8.1 ps before the FIR and Hilbert products
   were split, on a path from the Hilbert coefficient input into a whole
   multiply. Every multiplier pair now reads its own registered copy of its
   coefficient, and each product is formed as two partial products summed in
-  the next stage (see ``microarchitecture.rst``). The first layout after that
-  change meets setup at WC by 190.7 ps, and the coefficient copies no longer
-  appear among the worst paths. The unit grew by 23,681 cells and the reduced
-  block, which contains it at ``NBEAM`` 1, by 26,468.
-- ``top`` was laid out again after the DC removal and gain trim of each
-  channel moved from ``npa_chan_lane`` into ``npa_chan_trim``, which the TFM
-  engine shares. Synthesis gives the same 282,577 cells as before. The worst
-  setup path at WC now runs into the echo power register of ``npa_post``
-  (+175.5 ps, against +224.7 ps in the FIR adder tree before), and the layout
-  holds 846,137 instances with fill and tap cells.
+  the next stage (see ``microarchitecture.rst``). The coefficient copies no
+  longer appear among the worst paths. The unit grew by 23,681 cells and the
+  reduced block, which contains it at ``NBEAM`` 1, by 26,468.
+- ``top`` and ``post`` were laid out again after the transmit shot rows, the
+  sequencer's arm wait and last slot, and the TRUNC bit kept in the gate
+  result, ``post`` now with ``rst_ni`` timed. The reduced block grew from
+  282,577 to 287,028 cells and holds 861,736 instances with fill and tap
+  cells. At WC its worst setup path now runs from ``adc_strobe_i`` into the
+  input sample register of a channel lane's DC removal (+107.0 ps, against
+  +175.5 ps into the echo power register before), and that of ``post`` into
+  the TCG gain (+183.6 ps, against +190.7 ps in the FIR adder tree before).
+- In ``post``, ``rst_ni`` reaches the 563 registers with a clear or preset.
+  Hold repair puts a chain of 28 buffers at the root of the reset tree to
+  meet removal.
 - ``dgen`` and ``sum`` were laid out again with ``rst_ni`` timed.
   Synthesis builds the same cell counts as with the false path. The reset
   tree of ``dgen`` reaches 1,232 clear pins with no buffer in the floorplan,
@@ -275,18 +254,19 @@ sum      +1,576.8       +100.0        +1,868.1       +52.2
   ``dgen`` (+168.8 ps before) and +113.9 ps in ``sum`` (+228.8 ps before),
   and the worst hold slack of ``sum`` at BC is +8.6 ps (+13.8 ps before).
 - On 8 cores shared with other jobs at loads of 5 to 22, the layout of
-  ``dgen`` took 23 minutes and that of ``sum`` 8 minutes, after synthesis. In
-  their earlier runs, at loads of 10 to 30, the units took 10 to 50 minutes
-  each. At loads of about 50, ``top`` took 1 hour 40 minutes with its
-  synthesis.
+  ``dgen`` took 23 minutes and that of ``sum`` 8 minutes, after synthesis. On
+  the lightly loaded machine, ``top`` took 53 s of synthesis and 9 minutes of
+  layout, and ``post`` 27 s and 13 minutes.
 
 The worst paths at WC, from the final report (``signoff_paths.rpt``):
 
 =======  ==========  ==========================================  ================================================
 Layout   Check       Start                                       End
 =======  ==========  ==========================================  ================================================
-top      setup       ``u_post.q_square_q[0]``                    ``u_post.power_q[42]``
-top      hold        ``u_post.u_hilbert.side_q[4][16]``          ``u_post.u_hilbert.side_q[5][16]``
+top      setup       ``adc_strobe_i`` (input port)               ``u_chan.g_lane[9].u_lane.u_trim.x16_q[12]``
+top      hold        ``u_sum.g_lane[7].u_lane.weight_q[4]``      ``u_sum.g_lane[7].u_lane.weight_q[14]``
+top      recovery    ``u_reset_sync.sync_q``                     ``u_regs.u_shadow.tcg_shadow_q[488]``
+top      removal     ``u_reset_sync.sync_q``                     ``u_regs.u_shadow.gain_active_q[38]``
 dgen     setup       ``slot_tag_i`` (input port)                 ``knot_rd_beam_q[0]``
 dgen     hold        ``knot_rd_beam_q[0]``                       ``capture_beam_q[0][0]``
 dgen     recovery    ``rst_ni`` (input port)                     ``g_lane[58].u_lane.hold_sel_q[0]``
@@ -295,95 +275,35 @@ sum      setup       ``win_i`` (input port)                      ``g_lane[9].u_l
 sum      hold        ``weight_q[55]``                            ``weight_q[695]``
 sum      recovery    ``rst_ni`` (input port)                     ``tag_q[9][6]``
 sum      removal     ``rst_ni`` (input port)                     ``tag_q[9][25]``
-post     setup       ``u_fir.tree_q[53][0]``                     ``u_fir.tree_q[58][41]``
-post     hold        ``u_hilbert.side_q[0][18]``                 ``u_hilbert.side_q[1][18]``
+post     setup       ``u_tcg.next_point_q[0]``                   ``u_tcg.gain_q[24]``
+post     hold        ``u_hilbert.side_q[8][18]``                 ``u_hilbert.side_q[9][18]``
+post     recovery    ``rst_ni`` (input port)                     ``u_out.u_fifo.g_ram.wptr_q[10]``
+post     removal     ``rst_ni`` (input port)                     ``u_out.group_q[0][2]``
 =======  ==========  ==========================================  ================================================
 
-At BC the worst setup paths end at a write enable of an output FIFO macro
-(``top``), ``st1_depth_q[16]`` (``dgen``),
-``g_lane[9].u_lane.tap_product_q[2][29]`` (``sum``) and ``u_tcg.gain_q[14]``
-(``post``). The worst hold paths at BC end at a data pin of a delay RAM macro
-(``top``), ``g_lane[53].u_lane.phase_q[3]``, ``weight_q[974]`` and
-``u_hilbert.side_q[6][10]``.
+At BC the worst setup paths end at the output ``s_axil_arready_o`` (``top``),
+``st1_depth_q[16]`` (``dgen``), ``g_lane[9].u_lane.tap_product_q[2][29]``
+(``sum``) and ``u_tcg.gain_q[21]`` (``post``). The worst hold paths at BC end
+at a data pin of a delay RAM macro (``top``), ``g_lane[53].u_lane.phase_q[3]``,
+``weight_q[974]`` and ``u_hilbert.side_q[2][17]``.
 
 Equivalence results:
 
 - The routed netlists of ``dgen`` and ``sum`` with ``rst_ni`` timed are
   proved equal to their RTL in one step with every x required to agree, in
   162 s (5.8 GB) and 182 s (3.8 GB) of wall time.
-- The routed netlist of ``post`` is proved equal to its RTL in the same way,
-  in 13 minutes of wall time on the loaded machine. It, and the earlier
-  netlists of ``dgen`` and ``sum``, were also proved with the x taken as
-  open. That proof was not run on the new netlists of ``dgen`` and ``sum``.
-- The routed netlist of ``top`` on this RTL is proved equal to
-  ``sync_true.v`` register by register in 104 s (1.7 GB).
-- The first step of ``top``, ``sync_true.v`` against the RTL with every x
-  required to agree, ended without an answer when its 3,600 s budget ran out
-  (exit 2, 7.1 GB), so the routed netlist of ``top`` is not proved equal to
-  its RTL. This is a listed open check. The machine ran at a load of about 50,
-  the search had 1,544 s of CPU time in that hour, and the check reports that
-  time ran short while it read the synthesis stages, so the search went on
-  without them. The netlist of the previous release was proved with the x
-  taken as open in about 12 minutes.
-- Split by hierarchy (``make pnr-equiv-hier-top``), seven of the eight units
-  of the netlist with the units kept and the top's glue are proved equal to
-  their RTL, but ``npa_chan`` is not, and the flat netlist that was laid out
-  is not proved equal to that netlist. The routed netlist of ``top`` is still
-  not proved equal to its RTL, a listed open check. The checks below ran on
-  cores shared with another job, on 2 threads each, or 4 where the table says
-  so.
-
-======================================================  =========  =========  =======  ======
-Check                                                   Registers  Verdict    Wall     Memory
-======================================================  =========  =========  =======  ======
-synthesis with the units kept (4 threads)               53,858     written    51 s     1.8 GB
-``npa_regs`` against its RTL (80 macros at their pins)  6,925      equal      22 s     0.6 GB
-``npa_seq``                                             1,871      equal      3 s      0.2 GB
-``npa_tx``                                              655        equal      2 s      0.1 GB
-``npa_chan``, no hints (32 macros)                      4,354      no answer  1,795 s  2.0 GB
-``npa_chan``, stages of ``npa_chan`` alone as hints     4,354      no answer  1,792 s  1.2 GB
-``npa_dgen``                                            5,939      equal      182 s    0.6 GB
-``npa_sum``                                             6,188      equal      100 s    0.7 GB
-``npa_post`` (64 macros)                                22,743     equal      337 s    1.4 GB
-``npa_gate`` (8 macros)                                 5,181      equal      23 s     0.3 GB
-top's glue, the units as black boxes                    2          equal      1 s      0.1 GB
-flat ``sync_true.v``, register by register              52,259     no answer  535 s    1.6 GB
-flat ``sync_true.v``, registers free (4 threads)        52,259     no answer  1,249 s  2.6 GB
-the same with a longer search (4 threads)               52,259     no answer  1,660 s  3.2 GB
-======================================================  =========  =========  =======  ======
-
-- The last three rows check the flat ``sync_true.v`` against the netlist with
-  the units kept. The unit rows and the one with free registers ran from
-  ``make pnr-equiv-hier-top`` (1,200 s and 2,400 s budgets). The two
-  ``npa_chan`` rows, the register-by-register row and the last ran by hand
-  with the jobs of the same macros (1,800 s, 1,800 s, 900 s and 2,100 s
-  budgets, the last with a longer share for the search); the first ``npa_chan`` job
-  named the whole design's stages as hints, which it could not read, and the
-  second took the stages of a synthesis of ``npa_chan`` alone run by hand
-  with the options of the target's.
-- Every unit check requires every x of the RTL to agree; "equal" is an exit
-  with a proof. ``npa_chan`` gives no answer: when the budget ran out, 1,228
-  compare points were open without hints and 320 with them, the latter the
-  upper 20 bits of each lane's gain trim product (``u_trim.trim_q``, 33
-  bits). The low 13 bits of each product have no partner among the netlist's
-  registers. ``npa_chan`` is therefore not proved at these
-  parameters. Split further, its lanes would be kept as modules too, in a
-  synthesis on which the other checks would have to run again.
-- Register by register, 1,867 registers have no partner: the flat synthesis
-  removed or merged registers over the units' borders (such as
-  ``u_seq.fire_q`` and registers of ``u_gate`` and ``u_post``), and keeps some
-  that the other does not. With the registers free, the search for a relation
-  between them used its share of the budget and found none, in 1,249 s and
-  again in 1,660 s.
-- Closing the chain needs ``npa_chan`` proved and a netlist laid out from the
-  synthesis with the units kept, whose registers the layout keeps, so that the
-  routed netlist pairs with it register by register. That layout takes over
-  an hour and was not run.
-- ``make gls`` passes on the synthesized netlist of the current RTL (810,263
-  cells, 538 macros) after 32,477 cycles, the count that ``make gls-rtl``
-  gives on the RTL. Every control output, both stream ``tlast`` outputs
-  included, is known from the end of reset on. The simulation took 38 minutes
-  of wall time on the loaded machine, against about five alone.
+- The routed netlist of ``post`` with ``rst_ni`` timed is proved equal to
+  its RTL in the same way, in 67 s (4.4 GB).
+- The routed netlist of ``top`` is proved equal to its RTL in the two steps,
+  both from ``make pnr-equiv PNR_LAYOUTS=top``. ``sync_true.v`` against the
+  RTL, with every x required to agree and the 184 macros compared at their
+  pins, is proved in 1,146 s (8.5 GB). The routed netlist against
+  ``sync_true.v``, register by register, is proved in 37 s (2.2 GB).
+- ``make gls`` passes on the synthesized netlist of this RTL (824,730 cells,
+  538 macros) after 32,477 cycles, the count with which ``make gls-rtl``
+  passes on the RTL. Every control output, both stream ``tlast`` outputs
+  included, is known from the end of reset on. The simulation took 4 minutes
+  of wall time on the lightly loaded machine.
 
 RAM macro pin access
 ~~~~~~~~~~~~~~~~~~~~
@@ -481,8 +401,8 @@ The figures below are of the RTL of this tree, measured by ``make pnr-check
 BLOCK=tfm`` and ``make pnr-equiv BLOCK=tfm`` for each layout, with up to three
 layouts at a time on 8 cores shared with other jobs. The five units ran on the
 constraints that time their ``rst_ni``, at loads of 5 to 22. The row of
-``top`` is from its own run, at loads of 25 to 60, in which ``rst_ni`` was a
-false path as it is now.
+``top`` is from a run of its own with ``PNR_LAYOUTS=top`` on the current
+constraints, on the lightly loaded machine.
 
 ============  ===========  ======  =====  ======  =========  =========  =========  =========
 Layout        Cells        Macros  Open   Router  Setup, WC  Hold, WC   Setup, BC  Hold, BC
@@ -496,12 +416,13 @@ accum         3,507        48      0      0       +193.7     +91.7      +1,054.5
 out           10,529       16      0      0       +344.4     +54.6      +1,252.2   +25.1
 ============  ===========  ======  =====  ======  =========  =========  =========  =========
 
-Recovery and removal of the units, from the path group ``asynchronous``:
+Recovery and removal, from the path group ``asynchronous``:
 
 ============  =============  ============  =============  ============
 Layout        Recovery, WC   Removal, WC   Recovery, BC   Removal, BC
               (ps)           (ps)          (ps)           (ps)
 ============  =============  ============  =============  ============
+top           +1,085.6       +323.7        +1,853.2       +153.6
 dgen          +1,495.5       +188.8        +1,817.0       +102.1
 sum           +1,937.9       +140.8        +2,032.0       +73.6
 capture_lane  +1,993.7       +71.3         +2,054.1       +50.8
@@ -510,19 +431,23 @@ out           +1,821.6       +140.9        +1,964.2       +84.5
 ============  =============  ============  =============  ============
 
 - The reduced engine and each of the five units route every net with no
-  router DRC violation, meet setup and hold at both corners and pass
-  ``check_layout.py`` at the first attempt. The units also meet recovery and
-  removal at both corners. No timing exception was added. Every port has its
-  own minimum and maximum delay from ``layout.sdc``. The false paths are those
-  of ``trig_i`` and of ``rst_ni`` in ``top``.
+  router DRC violation, meet setup, hold, recovery and removal at both
+  corners and pass ``check_layout.py`` at the first attempt. No timing
+  exception was added. Every port has its own minimum and maximum delay from
+  ``layout.sdc``. The false paths are those of ``trig_i`` and of ``rst_ni``
+  in ``top``.
 - Synthesis gives the same cell counts as with the false path from
   ``rst_ni``, except that ``out`` grows from 10,486 to 10,529 cells.
 - The image memory unit is mostly macros. Its 48 macros and their halos set
   the die, so the layout holds 641,116 instances, nearly all of them fill and
   tap cells.
+- ``top`` laid out again on the current constraints gives the same cell
+  count and slacks as its run before, and holds 844,298 instances with fill
+  and tap cells.
 - The layouts of the units took 208 s (``capture_lane``), 219 s (``out``),
   295 s (``accum``), 722 s (``dgen``) and 936 s (``sum``) of wall time after
-  synthesis.
+  synthesis. On the lightly loaded machine ``top`` took 46 s of synthesis and
+  7 minutes of layout.
 
 The worst paths at WC, from the final report (``signoff_paths.rpt``):
 
@@ -547,6 +472,9 @@ out           hold    ``low_q[1][0]``                               ``square_q[1
   ``sum``. Its latest path is the transmit weight product, with 702.6 ps to
   spare at WC.
 - The worst recovery and removal paths of every unit start at ``rst_ni``.
+  Those of ``top`` start at the reset synchronizer's output and end in the DC
+  estimate of a capture lane (recovery) and the line valid bits of the delay
+  generator (removal).
 - The abort no longer reaches the macro enables of ``accum`` (the unit's
   enables come from the read and write registers alone), and its latest path
   is the input pixel into the four-pixel sums.
@@ -562,22 +490,19 @@ sum           EQUIVALENT (exit 0)    121 s       3.0 GB
 capture_lane  EQUIVALENT (exit 0)    51 s        0.6 GB
 accum         EQUIVALENT (exit 0)    6 s         0.4 GB
 out           EQUIVALENT (exit 0)    7 s         0.5 GB
-top           EQUIVALENT (exit 0)    2,484 s     7.8 GB
+top           EQUIVALENT (exit 0)    595 s       8.2 GB
 ============  =====================  ==========  =======
 
-The macros of ``capture_lane``, ``accum`` and ``out`` are compared at their
-pins. The units' rows are of their layouts with ``rst_ni`` timed, and the row
-of ``top`` is from its own run.
+The macros of ``top``, ``capture_lane``, ``accum`` and ``out`` are compared
+at their pins. The units' rows are of their layouts with ``rst_ni`` timed, and
+the row of ``top`` is of its layout on the current constraints.
 
 For the reduced engine (``top``) the table gives the proof of ``sync_true.v``,
-the routed netlist with its two reset-synchronizer flip-flops storing their
-true value, against the RTL. The routed netlist itself is then proved equal to
-that copy register by register (EQUIVALENT, 126 s, 1.8 GB), so the routed
-netlist of every TFM layout is proved equal to its RTL. This run took the copy from
-the routed netlist. The rules now take it from the synthesized netlist, as for
-the beamformer's reduced block, and the TFM engine's proof has not been run
-that way. The worst hold slack of ``top`` at BC (+8.9 ps)
-ends at a data pin of an A-scan bank macro.
+the synthesized netlist with its two reset-synchronizer flip-flops storing
+their true value, against the RTL. The routed netlist itself is then proved
+equal to that copy register by register (EQUIVALENT, 51 s, 2.0 GB), so the
+routed netlist of every TFM layout is proved equal to its RTL. The worst hold
+slack of ``top`` at BC (+8.9 ps) ends at a data pin of an A-scan bank macro.
 
 Gate-level test of the TFM engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
