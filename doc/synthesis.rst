@@ -40,24 +40,22 @@ Output delay, max and min   520 ps and 0 ps, every output
 Results
 -------
 
-Both columns are the default build but for ``DLY_DEPTH``. The first column is
-measured by ``make synth`` on this RTL. The second was measured by
-``make synth DLY_DEPTH=512`` on the RTL before the transmit shot rows and was not
-run again on this RTL.
+Both columns are the default build but for ``DLY_DEPTH``, measured on this RTL
+by ``make synth`` and ``make synth DLY_DEPTH=512``.
 
 ====================================  ===============  ===============
 Figure                                DLY_DEPTH 1024   DLY_DEPTH 512
 ====================================  ===============  ===============
-Cells                                 824,730          801,309
-Flops                                 162,380          159,610
-Cell area (um2)                       578,506          546,041
+Cells                                 824,730          818,445
+Flops                                 162,380          162,242
+Cell area (um2)                       578,506          548,322
 fakeregfile_64x64                     328              200
 fakeram7_256x256                      128              128
 fakeram7_128x64                       80               80
 fakeram7_256x32                       2                2
 Macros in all                         538              410
-Worst setup slack, estimate (ps)      +82.0            +51.6
-Worst setup slack, unbuffered (ps)    -227.1           -333.2
+Worst setup slack, estimate (ps)      +82.0            +116.7
+Worst setup slack, unbuffered (ps)    -227.1           -315.5
 ====================================  ===============  ===============
 
 The macros by RAM are the same in both builds but for the delay RAM.
@@ -83,9 +81,9 @@ fakeregfile_64x64 macros, 164 more in the default build, for about 30,000 um2
 more cell and macro area.
 
 Every lane keeps its delay RAM in macros, four at ``DLY_DEPTH`` 1024 and two at
-512. No delay RAM is built from flops. On the RTL on which both builds ran, the
-flop count moved by 138 between them, where delay RAMs in flops would add about
-half a million at ``DLY_DEPTH`` 512.
+512. No delay RAM is built from flops. The flop count moves by 138 between the
+two builds, where delay RAMs in flops would add about half a million at
+``DLY_DEPTH`` 512.
 
 The transmit shot rows, the sequencer's arm wait and last slot, and the TRUNC
 bit kept in the gate result after an abort add 14,467 cells and 2,632 flops to
@@ -133,9 +131,10 @@ tree. ``make synth`` therefore aims at 97% of the period (78 ps), and the
 figures above count against the full period. Both columns meet the clock by the
 estimate. The latest paths are single adder-tree levels of the FIR, which
 synthesis builds as slow ripple adders for area, and the DC estimate update of
-the channel lanes. At ``DLY_DEPTH`` 512 the FIR level comes first as well
-(+51.6 ps), followed by the upper half of the split accumulate in the delay
-generator lanes (+77.1 ps). The paths of the default build:
+the channel lanes. At ``DLY_DEPTH`` 512 the latest paths are the window
+outputs of the channel lanes (+116.7 ps), then the FIR level (+124.0 ps) and
+the DC update (+130.6 ps), and the worst unbuffered path is the law memory
+address (-315.5 ps). The paths of the default build:
 
 ==================================  ==============================================  ==========
 Start                               End                                             Slack (ps)

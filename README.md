@@ -315,7 +315,7 @@ CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096.
 | Mutants killed or proved equivalent | 30, at most 2 waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=tfm`, `make mutant-proofs BLOCK=tfm` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +99.0 ps by the synthesis layout estimate (built for 97% of the period), 780,885 cells, 184,238 flops, 192 macros; worst unbuffered -54.2 ps (capture lane DC update) | `make synth BLOCK=tfm` |
 | Layout of the reduced engine (NCH 16, CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096) and of `npa_tfm_dgen`, `npa_tfm_sum`, `npa_tfm_capture_lane`, `npa_tfm_accum` and `npa_tfm_out` at the default build, at 2,600 ps, `rst_ni` timed as an input in the units | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | all six met; worst setup +143.1 ps (`npa_tfm_dgen`, WC), worst hold +8.9 ps (reduced engine, BC), worst recovery +1,085.6 ps (reduced engine, WC), worst removal +50.8 ps (`npa_tfm_capture_lane`, BC) | `make pnr-check BLOCK=tfm` |
-| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | all six proved: the five units in 6 to 124 s, the reduced engine in about 600 s through the copy of its synthesized netlist with true synchronizer flip-flops, which is proved equal to the routed netlist register by register in 52 s | `make pnr-equiv BLOCK=tfm` |
+| Routed netlists equal to their RTL, every x of the RTL required to agree | proved | all six proved: the five units in 6 to 124 s, the reduced engine in 595 s through the copy of its synthesized netlist with true synchronizer flip-flops, which is proved equal to the routed netlist register by register in 51 s | `make pnr-equiv BLOCK=tfm` |
 | Synthesized reduced engine from X, one frame of two transmits with output backpressure, beats against the C++ model | passes, control outputs known | passes, 4,282 cycles, 16 beats, every control output known; the same on the RTL | `make gls BLOCK=tfm`, `make gls-rtl BLOCK=tfm` |
 
 ### Coded transmit beamformer
