@@ -230,9 +230,9 @@ whenever ``tvalid`` is low. A closing beat has zero pixels and TUSER
 TRUNCATED alone. Once ``tvalid`` is high it stays high with the same beat until
 ``tready`` takes it.
 
-The output FIFO holds 512 beats. During the last transmit a pixel issues only
-while the FIFO has room for every beat in flight, so a stall of any length
-pauses processing and loses no pixel. The shot then stays busy, and triggers
+The output FIFO holds 512 beats. During the last transmit pixel issue waits at
+the credit gate of `Processing schedule`_, so a stall of any length pauses
+processing and loses no pixel. The shot then stays busy, and triggers
 that come meanwhile are overruns.
 
 Shots and frames
@@ -254,18 +254,22 @@ frame still covers its whole list. Triggers while disarmed, and in the cycle an
 arm, disarm or abort is acted on, are ignored.
 
 The timer counts only while the engine is armed. It reloads ``SHOT_PERIOD`` at
-the arm and at each of its triggers, so a period committed while armed takes
-effect after the next timer trigger. A timer stopped by a period of 0 gives its
-first trigger in the first cycle in which a nonzero period is active. An arm
-acted on while the engine is already armed restarts the timer. The external
-trigger passes a two-flop synchronizer, and ``trig_i`` high in the first cycle
-after reset counts as a rising edge in that cycle.
+the arm and at each of its triggers, and gives its next trigger in the first
+cycle at least that many cycles later in which the active ``SHOT_PERIOD`` is
+nonzero. So a nonzero period committed while armed takes effect after the next
+timer trigger, and a period of 0 holds back the trigger that falls due. An arm
+acted on while the engine is already armed restarts the timer, also when it is
+refused for a ``TX_COUNT`` of zero. The external trigger passes a two-flop
+synchronizer, and ``trig_i`` high in the first cycle after reset counts as a
+rising edge in that cycle. ``trig_i`` must be high for at least two cycles of
+``clk_i``, and low for at least two cycles before each rising edge.
 
 With ``CTRL.CONTINUOUS`` clear, an armed engine runs one frame and then
 disarms. With it set, frames follow one another while armed. ``CMD.DISARM``
 lets the current frame finish. It clears ARMED at once when no frame is in
 progress, and otherwise at the end of the frame, so the frame still accepts the
-triggers of its remaining shots. ``CONTINUOUS`` is sampled in the cycle t_end
+triggers of its remaining shots. An accepted arm cancels a DISARM of the frame
+in progress. ``CONTINUOUS`` is sampled in the cycle t_end
 of the last shot of each frame. An arm acted on in mid-frame does not outlast
 that frame when ``CONTINUOUS`` is clear.
 
@@ -343,10 +347,16 @@ shortest shot period at which no trigger is lost is
 exact for the worst strobe phase.
 
 During the last transmit the pixels issue in groups of four, the columns 4b to
-4b + 3 of a row. A group issues only in a cycle in which the output has room
-for it, so a pause of the gate delays that group and the pixels after it. The
-entries of the next row are still formed during a pause, so a pause never adds
-a prefill.
+4b + 3 of a row. The credit gate holds only the first pixel of a group, and the
+other three follow it in the next three cycles. A group issues only in a cycle
+in which fewer beats are committed to the output than the FIFO holds. The
+committed beats are those in the output FIFO and its closing slot, and one for
+each group issued in an earlier cycle whose beat has not yet been written. A
+group's beat is written T_PROC_LAST - 1 cycles after its last pixel issues, and
+a beat taken by the stream in cycle c leaves the count in cycle c + 1. An abort
+removes from the count the groups whose pixels it discards. A pause of the gate
+delays that group and the pixels after it. The entries of the next row are
+still formed during a pause, so a pause never adds a prefill.
 
 Timing constants
 ~~~~~~~~~~~~~~~~
@@ -427,9 +437,9 @@ cycle. While the slave is idle, AWREADY and WREADY are high until their channel
 has been taken, and ARREADY is high while neither AW nor W of a write has been
 taken. All three are low from the cycle in which a transaction is served until
 its B or R handshake. When the later handshake of a write and the AR handshake
-complete in the same cycle, the write is served first and the read is served in
-the cycle after the write's B handshake, a cycle in which AWREADY and WREADY
-stay low.
+complete in the same cycle, the write is served first and the read is served
+two cycles after the write's B handshake. AWREADY and WREADY stay low until
+then.
 
 Let h be the cycle in which the later of the AW and W handshakes completes. The
 write is served in cycle h + 1. It changes the register at the end of cycle
