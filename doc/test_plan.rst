@@ -267,10 +267,21 @@ Test                   What it does
                        every record of that shot closes with ABORT and TRUNC,
                        and its gate result has TRUNC in beat 0
 ``t_tx_abort_overlap`` one complete shot with pulses 3,000 and 4,000 cycles
-                       after its fire, then shots inside its window, each
-                       armed and ended by ``CMD.ABORT`` 16 samples into the
-                       record, so more windows are open than at ``T_PRF_MIN``;
-                       the first shot's pulses must still fire
+                       after its fire, then three shots, each armed at once
+                       and ended by ``CMD.ABORT`` 16 samples into the record;
+                       the first fires inside the complete shot's window,
+                       whose pulses must still fire, and each later one no
+                       earlier than the aborted shot's window allows
+``t_tx_arm_wait``      ARM after a shot ended by ``CMD.ABORT`` and by the
+                       watchdog, acted on at once, in t_F + ``TX_WINDOW`` - 1
+                       and in t_F + ``TX_WINDOW``, all taking effect in
+                       t_F + ``TX_WINDOW``; ARM in t_last + 1, waiting for
+                       t_last + ``NBEAM``, and ARM after an abort past t_last
+                       and after an abort in setup, neither waiting for a
+                       window; each arm is
+                       read in STATUS in the cycle of its effect and its first
+                       timer trigger must fire on the strobe after
+                       effect + period + ``T_SETUP``
 ``t_cover_corners``    a strobe burst inside a record, an aperture gain past
                        full scale, a swap over a held response, and bank B
                        writes stepped across the sweep boundary while a swap
@@ -318,6 +329,7 @@ later and high for 16 cycles
 per-channel fire pulse, ``TX_EN``, ``PULSE_WIDTH``            every sweep test
 pulse cut at ``TX_WINDOW``, ``ERR.TX_CUT``                    ``t_trig_ext``, ``t_tx_overlap``
 pulses of several shots pending at once, later shot first     ``t_tx_overlap``, ``t_tx_abort_overlap``
+pulses of a shot ended by an abort or the watchdog            ``t_tx_abort_overlap``, ``t_tx_arm_wait``
 busy time and ``T_PRF_MIN`` at the worst strobe phase         ``t_overrun``, ``t_throughput``
 ============================================================= ==========================================
 
@@ -411,6 +423,7 @@ law numbers taken modulo ``NLAW``                             ``t_axi_corners`` 
 ``CMD.ABORT`` as the first command, with the block idle       ``t_abort_idle``
 external trigger (``CTRL.TRIG_EXT``), edge while disarmed     ``t_trig_ext``
 disarm in mid-sweep, ARM while a disarm finishes              ``t_swap_disarm``, ``t_strobe_stop``
+ARM after an aborted shot, timer start at the arm's effect    ``t_tx_arm_wait``, ``t_tx_abort_overlap``
 ARM refused, ARM with DISARM                                  ``t_regs``
 strobe too soon while idle, ``ERR.STROBE``                    ``t_strobe_err``
 strobe too soon during a shot                                 ``t_errors``, ``t_strobe_early``
@@ -462,7 +475,8 @@ swap and trigger                                              ``t_swap_trigger``
 commit and a record tail in the pipeline                      ``t_commit_boundary``
 law or sequence write and the live configuration              ``t_sweep_int``, ``t_swap_disarm``,
                                                               ``t_axi_corners`` (write across a swap)
-ARM while a shot of a disarm is finishing                     ``t_swap_disarm``
+ARM while a shot of a disarm is finishing                     ``t_swap_disarm``, ``t_tx_arm_wait``
+ARM within ``TX_WINDOW`` of an aborted shot's fire            ``t_tx_arm_wait``, ``t_tx_abort_overlap``
 trigger and ``CMD.DISARM`` together                           ``t_axi_corners``
 two triggers held during a commit                             ``t_commit_boundary``
 ============================================================= ==========================================
@@ -487,8 +501,10 @@ have skipped it.
   many again after the watchdog.
 - ``t_tx_overlap``: at least (``TX_WINDOW`` - 1 - ``CPS``) / ``T_PRF_MIN`` + 1
   shot windows open at once.
-- ``t_tx_abort_overlap``: more shot windows open at once than
-  (``TX_WINDOW`` - 1) / ``T_PRF_MIN`` + 1.
+- ``t_tx_abort_overlap``: exactly two shot windows open at once, the complete
+  shot's and the first aborted shot's, and four shots in all.
+- ``t_tx_arm_wait``: every ARM and abort served in the cycle it aims at, and
+  eight shots, none from the trigger aborted in setup.
 - ``t_abort_trunc_gate``: ``NBEAM`` records closed with ABORT and TRUNC after
   the command and as many again after the watchdog, each with a gate result.
 - ``t_skip``: the shots use entries 0, 2, 0 and 2 exactly.

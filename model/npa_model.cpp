@@ -172,7 +172,13 @@ void Model::reset() {
   channel_changes_.clear();
 
   armed_ = false;
+  armed_before_ = false;
+  armed_key_ = kKeyStart;
   arm_deferred_ = false;
+  arm_waiting_ = false;
+  arm_wait_cycle_ = 0;
+  idle_cycle_ = kKeyStart;
+  tx_hold_until_ = kKeyStart;
   position_ = 0;
   abort_by_command_ = false;
   abort_waiting_ = false;
@@ -294,6 +300,7 @@ uint32_t Model::header_word(int law, int word) const {
 // AXI ACCESS
 int Model::axi_write(uint32_t addr, uint32_t data, uint32_t strb) {
   settle_abort(kKeyEnd);
+  settle_arm(kKeyEnd);
   use_untimed();
   return write_access(addr, data, strb);
 }
@@ -301,6 +308,7 @@ int Model::axi_write(uint32_t addr, uint32_t data, uint32_t strb) {
 // Commands act in cycle h + 2, so events that a write raises carry that cycle.
 int Model::axi_write_at(int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb) {
   settle_abort(cycle);
+  settle_arm(cycle + 2);
   use_cycle(cycle + 2);
   write_cycle_ = cycle;
   return write_access(addr, data, strb);
@@ -308,6 +316,7 @@ int Model::axi_write_at(int64_t cycle, uint32_t addr, uint32_t data, uint32_t st
 
 int Model::axi_read(uint32_t addr, uint32_t* data) {
   settle_abort(kKeyEnd);
+  settle_arm(kKeyEnd);
   use_untimed();
   return read_access(addr, data, kKeyEnd);
 }
@@ -316,6 +325,7 @@ int Model::axi_read(uint32_t addr, uint32_t* data) {
 // handshake, or in the cycle after the B handshake of a write that was served ahead of it.
 int Model::axi_read_at(int64_t cycle, uint32_t addr, uint32_t* data) {
   settle_abort(cycle);
+  settle_arm(cycle);
   use_cycle(cycle);
   return read_access(addr, data, seen_in(cycle + 1));
 }
@@ -403,7 +413,7 @@ uint32_t Model::read_register(uint32_t addr, bool* mapped, int64_t limit) const 
     case kRegCmd:
       return 0;
     case kRegStatus:
-      return uint32_t(armed_) | uint32_t(shot_.active ? kSeqAcquire : kSeqIdle) << 1 |
+      return uint32_t(armed_at(limit)) | uint32_t(shot_.active ? kSeqAcquire : kSeqIdle) << 1 |
              uint32_t(request_seen(swap_request_, limit)) << 4 |
              uint32_t(request_seen(commit_request_, limit)) << 5 | uint32_t(!shot_.active) << 6 |
              uint32_t(position_ & 0xFFFF) << 16;
@@ -691,14 +701,22 @@ void Model::command(uint32_t bits) {
     status_.set(next_event_stamp(), StatusFile::kIrq, kIrqAbortEnd);
   }
   if (stop) {
-    armed_ = false;
+    set_armed(false);
     arm_deferred_ = false;
+    arm_waiting_ = false;
   }
   try_boundary();
 
+  // An arm acted on in cycle x waits while the sequencer is busy, and until t_F + TX_WINDOW
+  // after an abort or the watchdog ended a shot that had fired, so that its pulses still come.
   if ((bits & kCmdArm) && !stop) {
+    const int64_t x = write_cycle_ + 2;
+    const int64_t wait_until = std::max(idle_cycle_, tx_hold_until_);
     if (shot_.active) {
       arm_deferred_ = true;
+    } else if (timed_ && wait_until > x) {
+      arm_waiting_ = true;
+      arm_wait_cycle_ = wait_until;
     } else {
       arm();
     }
@@ -712,8 +730,34 @@ void Model::arm() {
     set_err_later(1, kErrArmRefused);
     return;
   }
-  armed_ = true;
+  set_armed(true);
   position_ = 0;
+}
+
+// ARMED keeps its value before the latest change, for reads and triggers given a few cycles
+// late. A change in cycle x is seen from cycle x + 1.
+void Model::set_armed(bool value) {
+  if (timed_) {
+    armed_before_ = armed_at(event_key_);
+    armed_key_ = event_key_;
+  } else {
+    armed_key_ = kKeyStart;
+  }
+  armed_ = value;
+}
+
+bool Model::armed_at(int64_t limit) const { return armed_key_ < limit ? armed_ : armed_before_; }
+
+void Model::settle_arm(int64_t cycle) {
+  if (!arm_waiting_ || arm_wait_cycle_ > cycle) return;
+  arm_waiting_ = false;
+  const bool timed = timed_;
+  const int64_t key = event_key_;
+  use_cycle(arm_wait_cycle_);
+  arm();
+  try_boundary();
+  timed_ = timed;
+  event_key_ = key;
 }
 
 void Model::apply_swap(const Stamp& at) {
@@ -722,7 +766,7 @@ void Model::apply_swap(const Stamp& at) {
   active_sweep_.bank_b = (sweep_next_ >> 2) & 1;
   active_sweep_.seq_len = (sweep_next_ >> 16) & 0x1FF;
   if (active_sweep_.seq_len == 0) {
-    armed_ = false;
+    set_armed(false);
     arm_deferred_ = false;
   }
   swap_pending_ = false;
@@ -785,6 +829,7 @@ void Model::try_boundary(bool at_fire) {
 
 void Model::sync() {
   settle_abort(kKeyEnd);
+  settle_arm(kKeyEnd);
   use_untimed();
   apply_pending(true);
 }
@@ -808,12 +853,15 @@ void Model::swap_at(int64_t cycle) {
 // A deferred arm is acted on in the first idle cycle, t_last + NBEAM.
 void Model::after_shot() {
   shot_.active = false;
+  if (timed_) idle_cycle_ = (event_key_ - 1) / 2 + config_.nbeam;
   if (arm_deferred_) {
     arm_deferred_ = false;
-    const int64_t key = event_key_;
-    if (timed_) event_key_ += 2 * int64_t{config_.nbeam};
-    arm();
-    event_key_ = key;
+    if (timed_) {
+      arm_waiting_ = true;
+      arm_wait_cycle_ = idle_cycle_;
+    } else {
+      arm();
+    }
   }
   try_boundary();
 }
@@ -827,7 +875,11 @@ void Model::advance_position() {
   position_++;
   if (position_ >= static_cast<int>(active_sweep_.seq_len)) {
     position_ = 0;
-    if (ctrl_ & kCtrlSingle) armed_ = false;
+    // The trigger cycle is not known here, so ARMED keeps no earlier value.
+    if (ctrl_ & kCtrlSingle) {
+      armed_ = false;
+      armed_key_ = kKeyStart;
+    }
   }
 }
 
@@ -851,7 +903,14 @@ int Model::fire() {
     use_untimed();
   }
   abort_by_command_ = false;
+  if (strobes_timed_) settle_arm(last_strobe_cycle_);
   if (wall_ == 0 || shot_.active || !armed_) return -1;
+
+  // The trigger of a shot that fires in cycle t_F came no later than t_F - T_SETUP - 1, and a
+  // trigger in the cycle of the arm or before it is ignored.
+  if (strobes_timed_ && !armed_before_ && armed_key_ >= seen_in(last_strobe_cycle_ - kTSetup - 1)) {
+    return -1;
+  }
 
   // Skipped entries took triggers that the testbench does not see, so walk over them here.
   int wraps = 0;
@@ -877,8 +936,10 @@ int Model::fire() {
 // fires is left to fire(), and a trigger held at a boundary is left to it as well.
 int Model::trigger_at(int64_t cycle) {
   settle_abort(cycle);
+  settle_arm(cycle);
   use_cycle(cycle);
-  if (wall_ == 0 || shot_.active || !armed_ || active_sweep_.seq_len == 0) return -1;
+  const bool armed = armed_at(seen_in(cycle));
+  if (wall_ == 0 || shot_.active || !armed || active_sweep_.seq_len == 0) return -1;
   if (position_ == 0 && (swap_pending_ || commit_pending_)) return -1;
   const uint32_t raw = seq_[active_sweep_.table][position_];
   use_cycle(cycle + 4);
@@ -899,6 +960,8 @@ void Model::start_shot(uint32_t raw) {
   shot_.active = true;
   shot_.serial = shots_fired_++;
   shot_.fire_wall = wall_ - 1;
+  shot_.fire_timed = strobes_timed_;
+  shot_.fire_cycle = last_strobe_cycle_;
   shot_.entry = position_;
   shot_.sweep_last = position_ == static_cast<int>(active_sweep_.seq_len) - 1;
   shot_.ovr = last_strobe_ovr_;
@@ -968,6 +1031,7 @@ bool Model::fire_times(int channel, int* start, int* width) const {
 // CHANNELS
 void Model::strobe(const int* adc, const int* ovr) {
   settle_abort(kKeyEnd);
+  settle_arm(kKeyEnd);
   use_untimed();
   take_channel_changes(kKeyEnd);
   channel_strobe(adc, ovr);
@@ -982,6 +1046,7 @@ void Model::strobe_at(int64_t cycle, const int* adc, const int* ovr) {
   strobes_timed_ = true;
   last_strobe_cycle_ = cycle;
   settle_abort(cycle);
+  settle_arm(cycle);
   use_cycle(cycle);
   if (early) set_err_later(1, kErrStrobe);
   take_channel_changes(seen_in(cycle));
@@ -1159,6 +1224,7 @@ void Model::finish_shot() {
 // ABORT
 void Model::abort_shot() {
   if (!shot_.active) return;
+  if (timed_ && shot_.fire_timed) tx_hold_until_ = shot_.fire_cycle + kTxWindow;
   const Settings& s = shot_.settings;
   if (shot_.next_n > -roll_) {
     // Records that have started close with ABORT, and OVR and CLAMP clear. The abort follows
@@ -1229,8 +1295,9 @@ void Model::abort() {
   abort_shot();
   set_err(kErrWdog);
   raise_irq(kIrqAbortEnd);
-  armed_ = false;
+  set_armed(false);
   arm_deferred_ = false;
+  arm_waiting_ = false;
   try_boundary();
 }
 

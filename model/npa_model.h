@@ -73,7 +73,8 @@ class Model {
   // trigger_at gives the cycle t of an accepted trigger, so that a skipped entry counts in t + 4.
   // Status words keep a history of kHistoryCycles, so an access may be given that much late.
   // A CMD.ABORT of a running shot is acted on by the first later call whose cycle reaches h + 2,
-  // so every strobe before h + 2 must be given ahead of that call.
+  // so every strobe before h + 2 must be given ahead of that call. An arm that waits for the
+  // sequencer or for the pulses of an aborted shot takes effect in the same way.
   int axi_write_at(int64_t cycle, uint32_t addr, uint32_t data, uint32_t strb);
   int axi_read_at(int64_t cycle, uint32_t addr, uint32_t* data);
   void strobe_at(int64_t cycle, const int* adc, const int* ovr);
@@ -97,6 +98,7 @@ class Model {
   // STATE FOR TESTS
   uint64_t wall() const { return wall_; }
   bool armed() const { return armed_; }
+  bool arm_waiting() const { return arm_waiting_; }
   bool shot_active() const { return shot_.active; }
   int position() const { return position_; }
   int16_t stored_sample(int channel, uint64_t wall) const { return ring_[channel][wall & ring_mask_]; }
@@ -166,6 +168,8 @@ class Model {
     bool active = false;
     uint64_t serial = 0;
     uint64_t fire_wall = 0;
+    bool fire_timed = false;
+    int64_t fire_cycle = 0;  // t_F
     int entry = 0;
     bool sweep_last = false;
     bool ovr = false;
@@ -217,6 +221,9 @@ class Model {
 
   // SEQUENCING
   void arm();
+  void set_armed(bool value);
+  bool armed_at(int64_t limit) const;
+  void settle_arm(int64_t cycle);
   void apply_pending(bool at_fire);
   void try_boundary(bool at_fire = false);
   void after_shot();
@@ -262,7 +269,13 @@ class Model {
 
   // sequencer
   bool armed_ = false;
+  bool armed_before_ = false;  // ARMED as seen before armed_key_
+  int64_t armed_key_ = kKeyStart;
   bool arm_deferred_ = false;
+  bool arm_waiting_ = false;  // an arm that takes effect in arm_wait_cycle_
+  int64_t arm_wait_cycle_ = 0;
+  int64_t idle_cycle_ = kKeyStart;  // t_last + NBEAM of the last complete shot
+  int64_t tx_hold_until_ = kKeyStart;  // t_F + TX_WINDOW of the last shot ended by an abort
   int position_ = 0;
   bool abort_by_command_ = false;
   bool abort_waiting_ = false;  // a CMD.ABORT not yet acted on

@@ -1144,14 +1144,23 @@ package npa_tb_env_pkg;
     endtask
 
     // Run one sweep with CTRL.SINGLE and wait until the block is idle again.
+    // After a shot that an abort or the watchdog ended, the arm waits for that
+    // shot's window.
     task run_single_sweep(int prf, int timeout);
       int fires_before;
       fires_before = fires_seen;
       wr(RegPrfPeriod, prf, 4'hF, 0);
       wr(RegCtrl, CtrlTrigOutEn | CtrlSingle, 4'hF, 0);
       wr(RegCmd, CmdArm, 4'hF, 0);
-      wait_fires(fires_before + 1, 3 * prf + 400);
+      wait_fires(fires_before + 1, 3 * prf + int'(TxWindow) + 400);
       poll(RegStatus, StatusArmed | StatusState, 0, timeout, "single sweep");
+    endtask
+
+    // An arm after a shot that CMD.ABORT or the watchdog ended takes effect when
+    // that shot's window closes, so triggers wait for STATUS.ARMED.
+    task arm_when_ready();
+      wr(RegCmd, CmdArm, 4'hF, 0);
+      poll(RegStatus, StatusArmed, StatusArmed, int'(TxWindow) + 400, "arm");
     endtask
 
     // Both sinks take every beat until the streams have been quiet for a while.

@@ -908,9 +908,10 @@ package npa_tb_tests_pkg;
       wr(RegIrqStatus, 1 << IrqAbortEnd, 4'hF, 0);
 
       // STROBE WATCHDOG
+      // The arm waits for the window of the aborted shot.
       wr(RegWdog, 300, 4'hF, 0);
       wr(RegCmd, CmdArm, 4'hF, 0);
-      wait_fires(3, 3 * prf);
+      wait_fires(3, 3 * prf + int'(TxWindow));
       wait_cycles((start + len / 2) * cps);
       adc_run = 1'b0;
       wait_cycles(300 + 8 * cps);

@@ -487,7 +487,7 @@
         row = (k < 4) ? "ERR.WDOG" : "IRQ.ABORT_END of the watchdog";
         wr(RegErr, 32'h1FF, 4'hF, 0);
         wr(RegIrqStatus, IrqAll, 4'hF, 0);
-        wr(RegCmd, CmdArm, 4'hF, 0);
+        arm_when_ready();
         ev_trigger_in(edge_cycle() + 4);
         wait_fires(fires_seen + 1, int'(TSetup) + 4 * cps + 40);
         wait_cycles(40 * cps);
@@ -721,7 +721,7 @@
       if (long_len > 16384) long_len = 16384;
       write_settings(start, long_len, 1, 0, 2, norm_default, 8);
       commit_settings();
-      wr(RegCmd, CmdArm, 4'hF, 0);
+      arm_when_ready();
       ev_stall_rows(start, long_len);
       wr(RegCmd, CmdDisarm, 4'hF, 0);
       poll(RegStatus, StatusArmed | StatusState, 0, 4000, "disarm after the stall");

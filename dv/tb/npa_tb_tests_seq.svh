@@ -385,7 +385,7 @@ task t_abort_tail();
     closings_from = seq_closing.size();
     gates_from = seq_gate_head.size();
     wr(RegErr, (1 << ErrClamp) | (1 << ErrOverrange), 4'hF, 0);
-    wr(RegCmd, CmdArm, 4'hF, 0);
+    arm_when_ready();
     pin_trigger(edge_cycle() + 8);
     wait_fires(shots + 1, int'(TSetup) + 4 * cps + 40);
     if (fires_seen != shots + 1) return;

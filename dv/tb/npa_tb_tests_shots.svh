@@ -5,6 +5,7 @@ task run_shots_test(string name, output bit found);
     "t_tx_overlap": t_tx_overlap();
     "t_abort_trunc_gate": t_abort_trunc_gate();
     "t_tx_abort_overlap": t_tx_abort_overlap();
+    "t_tx_arm_wait": t_tx_arm_wait();
     default: found = 1'b0;
   endcase
 endtask
@@ -259,10 +260,11 @@ task t_abort_trunc_gate();
   end
 endtask
 
-// Shots ended by CMD.ABORT and armed again fire closer than T_PRF_MIN, so
-// more shot windows are open than complete shots can open. The pulses of the
-// first shot, which completes, must still fire. Each abort comes 16 samples
-// into the record, long after the aborted shot's own pulses.
+// A complete shot with pulses 3,000 and 4,000 cycles after its fire, then
+// shots armed at once after each CMD.ABORT, which lands 16 samples into the
+// record. The first of them fires inside the complete shot's window, whose
+// pulses must still fire. Every later arm waits for the window of the shot
+// that the abort ended, so no shot fires while an aborted shot's pulses are due.
 task t_tx_abort_overlap();
   int start;
   int len;
@@ -271,6 +273,7 @@ task t_tx_abort_overlap();
   int tx_short;
   int fires_before;
   longint first_fire;
+  longint earliest;
   budget = 400000;
   start_block();
   clear_counters();
@@ -311,25 +314,237 @@ task t_tx_abort_overlap();
   poll(RegStatus, StatusArmed | StatusState, 0, 2 * prf, "first shot");
   set_sweep(1, 1'b1, 1'b0, 1);
 
-  // ABORTED SHOTS INSIDE ITS WINDOW
+  // ABORTED SHOTS
   wr(RegPrfPeriod, 16, 4'hF, 0);
-  while (cycle < first_fire + 3600) begin
+  for (int shot = 1; shot <= 3; shot++) begin
     fires_before = fires_seen;
     wr(RegCmd, CmdArm, 4'hF, 0);
-    wait_fires(fires_before + 1, 400);
+    wait_fires(fires_before + 1, int'(TxWindow) + 400);
+    if (fires_seen == fires_before) break;
+    earliest = fire_cycles[fires_before-1] + TxWindow + TSetup + 2;
+    if (shot > 1 && fire_cycles[fires_before] < earliest) begin
+      npa_log::error($sformatf(
+                     "shot %0d fired in cycle %0d, before cycle %0d that the window of the aborted shot of cycle %0d allows",
+                     shot,
+                     fire_cycles[fires_before],
+                     earliest,
+                     fire_cycles[fires_before-1]
+                     ));
+    end
     wait_cycles((start + 16) * cps);
     wr(RegCmd, CmdAbort, 4'hF, 0);
     poll(RegStatus, StatusArmed | StatusState, 0, 2000, "abort");
   end
   npa_log::info($sformatf("%0d shots, up to %0d shot windows open at once", fires_seen,
                           shot_windows_max));
-  if (shot_windows_max <= (int'(TxWindow) - 1) / prf + 1) begin
-    npa_log::error($sformatf(
-                   "at most %0d shot windows were open at once, no more than at T_PRF_MIN",
-                   shot_windows_max
-                   ));
+  if (fire_cycles.size() > 1 && fire_cycles[1] >= first_fire + TxWindow) begin
+    npa_log::error("the first aborted shot fired after the window of the complete shot");
+  end
+  if (shot_windows_max != 2) begin
+    npa_log::error($sformatf("at most %0d shot windows were open at once, expected 2",
+                             shot_windows_max));
   end
   while (shot_windows.size() != 0) @(posedge vif.clk);
   wait_cycles(2);
-  check_end(-1, fires_seen);
+  check_end(-1, 4);
+endtask
+
+// A read whose AR handshake completes in the given cycle, compared with the
+// model under a mask.
+task shots_read_in_cycle(int unsigned addr, int unsigned mask, longint at,
+                         output int unsigned data);
+  int saved;
+  @(negedge vif.clk);
+  while (edge_cycle() + 1 < at) @(negedge vif.clk);
+  saved = axi_jitter;
+  axi_jitter = 0;
+  rd_model(addr, mask, data);
+  axi_jitter = saved;
+  if (last_read_start != at) begin
+    npa_log::error($sformatf("testbench: read of %06h started in cycle %0d, not %0d", addr,
+                             last_read_start, at));
+  end
+endtask
+
+// Timer period that puts a strobe in cycle effect + period + T_SETUP, the
+// cycle before the first that the shot of an arm in effect from that cycle can
+// fire in, so an arm one cycle early fires one strobe early.
+function int shots_period(longint effect);
+  longint phase;
+  phase = (last_strobe_cycle - (effect + 40 + TSetup)) % cps;
+  return 40 + int'((phase + cps) % cps);
+endfunction
+
+// CMD.ARM with h in the given cycle, expected to take effect in cycle effect,
+// with the period of shots_period already written. A read in the cycle of the
+// effect must see ARMED and a read before it must not, and the first timer
+// trigger must fire on the strobe after cycle effect + period + T_SETUP.
+task shots_arm(string what, longint h, longint effect, int period);
+  int unsigned status;
+  int fires_before;
+  longint fire_expected;
+  fires_before = fires_seen;
+  write_in_cycle(RegCmd, CmdArm, h);
+  if (last_write_h != h) begin
+    npa_log::error($sformatf("testbench: %s: ARM served in cycle %0d, not %0d", what,
+                             last_write_h, h));
+  end
+
+  // STATUS.ARMED
+  // The slave is busy with the ARM until h + 3, so an arm that takes effect
+  // sooner is read once, as soon as it can be.
+  if (effect >= last_write_h + 8) begin
+    rd_model(RegStatus, StatusArmed, status);
+    if (status & StatusArmed) begin
+      npa_log::error($sformatf("%s: STATUS.ARMED read 1 in cycle %0d, the arm takes effect in %0d",
+                               what, last_read_start + 1, effect));
+    end
+    shots_read_in_cycle(RegStatus, StatusArmed, effect, status);
+  end else begin
+    rd_model(RegStatus, StatusArmed, status);
+  end
+  if (((status & StatusArmed) != 0) != (last_read_start >= effect)) begin
+    npa_log::error($sformatf("%s: STATUS.ARMED read %0d in cycle %0d, the arm takes effect in %0d",
+                             what, status & StatusArmed, last_read_start + 1, effect));
+  end
+
+  // FIRST TIMER TRIGGER
+  fire_expected = effect + period + TSetup + cps;
+  wait_fires(fires_before + 1, int'(effect - edge_cycle()) + period + int'(TSetup) + 2 * cps + 8);
+  if (fires_seen > fires_before && fire_cycles[$] != fire_expected) begin
+    npa_log::error($sformatf(
+                   "%s: the first timer trigger fired in cycle %0d, expected %0d (arm in %0d, period %0d)",
+                   what,
+                   fire_cycles[$],
+                   fire_expected,
+                   effect,
+                   period
+                   ));
+  end
+  npa_log::info($sformatf("%s: ARM acted on in cycle %0d, in effect from cycle %0d", what, h + 2,
+                          effect));
+endtask
+
+// CMD.ABORT acted on 16 samples into the record of the last shot.
+task shots_abort_record();
+  write_in_cycle(RegCmd, CmdAbort, fire_cycles[$] + (set_start + 16 + int'(DMin)) * cps - 2);
+endtask
+
+// Arms after shots that fired and were ended by CMD.ABORT or the watchdog wait
+// for t_F + TX_WINDOW, an arm after an abort in setup or after t_last does not.
+// Each arm is checked through STATUS.ARMED and the first timer trigger. Channel
+// 0 fires in the last cycles of every window and channel 1 at 3,000 cycles.
+task t_tx_arm_wait();
+  int len;
+  int tx;
+  int wdog;
+  int period;
+  longint t_f;
+  longint t_last;
+  longint h;
+  longint x;
+  longint effect;
+  budget = 400000;
+  start_block();
+  clear_counters();
+  len = int'(RecLenMin);
+  tx = bank_laws - 1;
+  wdog = 200;
+  write_settings(filter_roll, len, 1, 0, 0, norm_default, 8);
+  commit_settings();
+  for (int law = 0; law < nbeam; law++) begin
+    laws[law] = make_rx_law(20, 8, adc_max / 5, len, norm_default);
+    program_law(law);
+  end
+  laws[tx] = new();
+  for (int ch = 0; ch < nch; ch++) begin
+    laws[tx].tx_en[ch] = 1'b1;
+    laws[tx].tx_delay[ch] = 3 * ch;
+  end
+  laws[tx].tx_delay[0] = int'(TxWindow) - set_width;
+  laws[tx].tx_delay[1] = 3000;
+  program_law(tx);
+  program_entry(0, 0, tx, 0);
+  set_sweep(0, 1'b1, 1'b0, 1);
+  wr(RegIrqEnable, IrqAll, 4'hF, 0);
+  wr(RegCtrl, CtrlTrigOutEn | CtrlSingle, 4'hF, 0);
+  err_allowed = 1 << ErrWdog;
+
+  // FIRST SHOT
+  h = edge_cycle() + 20;
+  period = shots_period(h + 2);
+  wr(RegPrfPeriod, period, 4'hF, 0);
+  shots_arm("first arm", h, h + 2, period);
+
+  // ARM WHILE BUSY
+  // An ARM in t_last + 1 waits for the sequencer to be idle in t_last + NBEAM.
+  t_last = fire_cycles[$] + longint'(set_start + len + filter_roll - 1 + int'(DMin)) * cps;
+  effect = t_last + nbeam;
+  period = shots_period(effect);
+  wr(RegPrfPeriod, period, 4'hF, 0);
+  shots_arm("ARM while busy", t_last - 1, effect, period);
+
+  // ABORT AFTER T_LAST
+  // It ends nothing, and the ARM comes as soon as the slave is free.
+  t_last = fire_cycles[$] + longint'(set_start + len + filter_roll - 1 + int'(DMin)) * cps;
+  x = t_last + 5;
+  effect = (x > t_last + nbeam) ? x : t_last + nbeam;
+  period = shots_period(effect);
+  wr(RegPrfPeriod, period, 4'hF, 0);
+  write_in_cycle(RegCmd, CmdAbort, t_last - 1);
+  shots_arm("abort after t_last, then an arm", x - 2, effect, period);
+
+  // CMD.ABORT, THEN AN ARM AT ONCE
+  t_f = fire_cycles[$];
+  period = shots_period(t_f + TxWindow);
+  wr(RegPrfPeriod, period, 4'hF, 0);
+  shots_abort_record();
+  shots_arm("CMD.ABORT, then an arm", last_write_h + 6, t_f + TxWindow, period);
+
+  // WATCHDOG, THEN AN ARM
+  t_f = fire_cycles[$];
+  wr(RegWdog, wdog, 4'hF, 0);
+  while (edge_cycle() < t_f + 20 * cps) @(posedge vif.clk);
+  adc_run = 1'b0;
+  wait_cycles(wdog + 4 * cps);
+  npa_model_abort(model);
+  adc_run = 1'b1;
+  wr(RegWdog, 4096, 4'hF, 0);
+  period = shots_period(t_f + TxWindow);
+  wr(RegPrfPeriod, period, 4'hF, 0);
+  shots_arm("watchdog, then an arm", edge_cycle() + 2, t_f + TxWindow, period);
+
+  // ARM IN T_F + TX_WINDOW - 1 AND IN T_F + TX_WINDOW
+  t_f = fire_cycles[$];
+  period = shots_period(t_f + TxWindow);
+  wr(RegPrfPeriod, period, 4'hF, 0);
+  shots_abort_record();
+  shots_arm("ARM in t_F + TX_WINDOW - 1", t_f + TxWindow - 3, t_f + TxWindow, period);
+  t_f = fire_cycles[$];
+  period = shots_period(t_f + TxWindow);
+  wr(RegPrfPeriod, period, 4'hF, 0);
+  shots_abort_record();
+  shots_arm("ARM in t_F + TX_WINDOW", t_f + TxWindow - 2, t_f + TxWindow, period);
+
+  // ABORT IN SETUP
+  // That shot completes. The trigger of the next arm is aborted in setup, and
+  // the arm after it does not wait, so its shot fires inside the window of the
+  // complete shot. The ARM in x lets the timer trigger in x + 40, the abort is
+  // acted on 20 cycles later, and the next ARM 8 cycles after that.
+  poll(RegStatus, StatusState, 0, 4000, "complete shot");
+  period = 40;
+  wr(RegPrfPeriod, period, 4'hF, 0);
+  x = edge_cycle() + 20;
+  x += ((last_strobe_cycle - (x + 2 * period + 28 + TSetup)) % cps + cps) % cps;
+  write_in_cycle(RegCmd, CmdArm, x - 2);
+  write_in_cycle(RegCmd, CmdAbort, x + period + 18);
+  shots_arm("abort in setup, then an arm", x + period + 26, x + period + 28, period);
+  if (fires_seen != 8) begin
+    npa_log::error($sformatf("%0d shots fired, expected 8 with none from the trigger aborted in setup",
+                             fires_seen));
+  end
+
+  while (shot_windows.size() != 0) @(posedge vif.clk);
+  wait_cycles(2);
+  check_end(0, 8);
 endtask

@@ -1213,7 +1213,7 @@
       join_none
       wr(RegCtrl, CtrlTrigOutEn | CtrlSingle, 4'hF, 0);
       wr(RegCmd, CmdArm, 4'hF, 0);
-      wait_fires(1, 3 * prf);
+      wait_fires(1, 3 * prf + int'(TxWindow));
       wait_cycles((start + len / 2) * cps);
       adc_extra = wdog - cps;
       wait_cycles(wdog + 2 * cps);
@@ -1254,7 +1254,7 @@
       // STOP IN THE LAST SHOT OF A SWEEP
       wr(RegCtrl, CtrlTrigOutEn | CtrlSingle, 4'hF, 0);
       wr(RegCmd, CmdArm, 4'hF, 0);
-      wait_fires(shots + entries, (entries + 2) * prf);
+      wait_fires(shots + entries, (entries + 2) * prf + int'(TxWindow));
       wait_cycles((start + len / 3) * cps);
       stop_strobes();
       wait_cycles(wdog + 8 * cps);

@@ -643,6 +643,121 @@ void test_tx_overlap() {
   }
 }
 
+
+// ARM AFTER AN ABORTED SHOT
+// An arm acted on in cycle x before t_F + TX_WINDOW of a shot that fired and was then ended by
+// CMD.ABORT or the watchdog takes effect in t_F + TX_WINDOW. An arm while the sequencer is busy
+// takes effect in t_last + NBEAM. The arm shows in STATUS from the cycle after, and a trigger in
+// its own cycle is ignored.
+enum class ShotEnd { kAbort, kWatchdog, kAbortLate, kNone };
+
+struct ArmCase {
+  const char* what;
+  ShotEnd end;
+  int nbeam;
+  int64_t arm_after;  // x - t_F, or x - t_last for kAbortLate and kNone
+  int64_t effect_after;  // expected cycle of the arm's effect, counted as arm_after
+  bool disarm = false;
+  bool empty_sweep = false;
+};
+
+void arm_wait_case(const ArmCase& test) {
+  Bench bench(small_config(test.nbeam));
+  const int roll_4 = roll(kCps);
+  bench.write(NPA_LAW_TXAP(0, 0), NPA_TXAP(4000, 1, 0));
+  bench.write(NPA_LAW_TXAP(0, 1), NPA_TXAP(0, 1, 0));
+  bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
+  bench.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 1));
+  bench.write(NPA_CMD, NPA_CMD_SWAP);
+  bench.write(NPA_WDOG, 100);
+  bench.write(NPA_CTRL, NPA_CTRL_SINGLE);
+  bench.write(NPA_CMD, NPA_CMD_ARM);
+  bench.strobes(2);
+  const int64_t fire = bench.next_cycle;
+  bench.strobe();
+  CHECK_EQ(bench.model.fire(), 0);
+  const int64_t t_last = fire + int64_t{kCps} * (roll_4 + kRecLenMin + roll_4 - 1 + kDMin);
+
+  // END OF THE SHOT
+  int64_t base = fire;
+  switch (test.end) {
+    case ShotEnd::kAbort:
+      bench.strobes(10);
+      bench.write_at(bench.next_cycle - 1, NPA_CMD, NPA_CMD_ABORT);
+      break;
+    case ShotEnd::kWatchdog:
+      bench.strobes(10);
+      bench.model.abort();
+      bench.next_cycle += 100 + 2 * kCps;
+      break;
+    case ShotEnd::kAbortLate:
+      while (bench.next_cycle <= t_last) bench.strobe();
+      bench.write_at(t_last - 1, NPA_CMD, NPA_CMD_ABORT);
+      base = t_last;
+      break;
+    case ShotEnd::kNone:
+      while (bench.next_cycle <= t_last) bench.strobe();
+      base = t_last;
+      break;
+  }
+  if (test.empty_sweep) {
+    bench.write_at(bench.next_cycle, NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 0));
+    bench.write_at(bench.next_cycle + 2, NPA_CMD, NPA_CMD_SWAP);
+  }
+
+  // ARM
+  const int64_t x = base + test.arm_after;
+  const int64_t effect = base + test.effect_after;
+  while (bench.next_cycle <= x - 2) bench.strobe();
+  bench.write_at(x - 2, NPA_CMD, NPA_CMD_ARM);
+  if (test.disarm) bench.write_at(x + 4, NPA_CMD, NPA_CMD_DISARM);
+  const bool armed = !test.disarm && !test.empty_sweep;
+  CHECK(!bench.model.shot_active());
+  CHECK_EQ(bench.model.arm_waiting(), effect > x && !test.disarm);
+  while (bench.next_cycle <= effect) bench.strobe();
+  CHECK_EQ(bench.read_at(effect, NPA_STATUS) & NPA_STATUS_ARMED, armed ? NPA_STATUS_ARMED : 0u);
+  CHECK_EQ(bench.read_at(effect - 1, NPA_STATUS) & NPA_STATUS_ARMED, 0u);
+  CHECK_EQ(bench.read_at(effect, NPA_ERR) & NPA_ERR_ARM_REFUSED, 0u);
+  CHECK_EQ(bench.read_at(effect + 1, NPA_ERR) & NPA_ERR_ARM_REFUSED,
+           test.empty_sweep ? NPA_ERR_ARM_REFUSED : 0u);
+  if (!armed) {
+    CHECK_EQ(bench.model.trigger_at(effect + 1), -1);
+    return;
+  }
+
+  // FIRST TRIGGER
+  CHECK_EQ(bench.model.trigger_at(effect), -1);
+  CHECK_EQ(bench.model.trigger_at(effect + 1), 0);
+  const int64_t earliest = effect + 1 + kTSetup + 1;
+  while (bench.next_cycle < earliest) {
+    bench.strobe();
+    CHECK_EQ(bench.model.fire(), -1);
+  }
+  bench.strobe();
+  CHECK_EQ(bench.model.fire(), 0);
+}
+
+void test_arm_wait() {
+  const int64_t window = kTxWindow;
+  const ArmCase cases[] = {
+      {"abort, then an arm", ShotEnd::kAbort, 1, 60, window},
+      {"watchdog, then an arm", ShotEnd::kWatchdog, 1, 200, window},
+      {"arm in t_F + TX_WINDOW - 1", ShotEnd::kAbort, 1, window - 1, window},
+      {"arm in t_F + TX_WINDOW", ShotEnd::kAbort, 1, window, window},
+      {"arm in t_F + TX_WINDOW + 1", ShotEnd::kAbort, 1, window + 1, window + 1},
+      {"abort after t_last", ShotEnd::kAbortLate, 1, 4, 4},
+      {"abort after t_last, busy", ShotEnd::kAbortLate, 4, 2, 4},
+      {"arm while busy", ShotEnd::kNone, 4, 1, 4},
+      {"disarm while the arm waits", ShotEnd::kAbort, 1, 60, window, true},
+      {"arm refused at t_F + TX_WINDOW", ShotEnd::kAbort, 1, 60, window, false, true},
+  };
+  for (const ArmCase& test : cases) {
+    const int before = check::failures();
+    arm_wait_case(test);
+    if (check::failures() != before) std::printf("arm wait case failed: %s\n", test.what);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -658,5 +773,6 @@ int main() {
   test_abort_tail();
   test_swap_empty();
   test_tx_overlap();
+  test_arm_wait();
   return check::finish("test_timing");
 }
