@@ -597,7 +597,8 @@ Abort and watchdog. ``CMD.ABORT``, or a shot in progress that has seen no
 strobe in ``WDOG`` + 1 cycles in a row, ends the shot. An abort acted on in
 cycle x (h + 2 for ``CMD.ABORT``) ends the shot only if x <= t_last. An abort
 acted on later ends nothing: its records complete normally, and the block still
-disarms and raises ``IRQ.ABORT_END``. Records of the shot that have started get
+disarms and raises ``IRQ.ABORT_END``. In either case the sequencer is idle from
+cycle x + 1, so an arm acted on from then on does not wait for the sequencer. Records of the shot that have started get
 closing beats with ABORT set (and ``tuser`` TRUNC), and gate results with ABORT
 set. A record has started when its sample n = -R is formed from a strobe before
 cycle x. An aborted record keeps the data beats whose sample
