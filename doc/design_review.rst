@@ -567,7 +567,7 @@ concrete cases cycle by cycle, which gave the rows from TR4 on.
      - An arm acted on before cycle t_F + TX_WINDOW of a shot that an abort
        or the watchdog ended waits, and takes effect in that cycle.
        ``npa_seq`` counts the window from every fire.
-     - t_tx_abort_rearm
+     - t_tx_arm_wait, t_tx_abort_overlap
    * - TR5
      - low
      - Strobes that come early can bring fires closer than T_PRF_MIN, so a
