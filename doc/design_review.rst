@@ -598,3 +598,16 @@ concrete cases cycle by cycle, which gave the rows from TR4 on.
        at the default build).
      - Row added to the table in the microarchitecture.
      - none (document)
+   * - TR9
+     - medium
+     - ``CPS`` 8, ``NBEAM`` 8, S = 47, L = 64, ``PRF_PERIOD`` 1 and a strobe
+       every 7 cycles. Samples of the early strobes wait in the slot issue,
+       but the sequencer went idle ``NBEAM`` cycles after the last strobe, and
+       the next fire reset the sample count while 10 samples of the earlier
+       shot still waited. No record got its last slot again, so the record
+       descriptors were never popped.
+     - The sequencer leaves acquire only in the cycle before the record's
+       last slot. With strobes at least ``CPS`` apart the cycles are
+       unchanged.
+     - none. No test runs ``NBEAM`` 8 with early strobes, and the case was
+       shown with a throwaway testbench. Listed in the README.

@@ -418,6 +418,10 @@ corruption or hang.
   specification leaves the pulses of open shots unspecified after such a
   strobe, no test makes it happen, and the cover point `row_lost_c` is not
   reached.
+- No test runs early strobes at a build where they queue samples in the slot
+  issue for longer than a shot's tail (`NBEAM` 8 with a strobe every 7
+  cycles), so the fix that keeps the sequencer busy until the record's last
+  slot (design review TR9) was shown only with a throwaway testbench.
 - After strobes that came early, samples of a shot can wait in the slot issue
   for longer than TX_WINDOW, because each takes `NBEAM` cycles. An abort ends
   the shot at once, so an arm that takes effect before they have issued lets
