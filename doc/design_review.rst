@@ -516,7 +516,8 @@ Review of the transmit rows
 The ring of shot rows in ``npa_tx`` fixed the first row below, and the gate
 TRUNC and layout constraint faults were fixed with it. The change was then read
 against the specification by a reviewer who had not written it, working
-concrete cases cycle by cycle, which gave the rows from TR4 on.
+concrete cases cycle by cycle, which gave TR4 to TR8. TR9 came from a read of
+the other units for shot state that a later shot overwrites.
 
 .. list-table::
    :header-rows: 1
