@@ -278,7 +278,7 @@ Test                   What it does
                        t_F + ``TX_WINDOW``; ARM in t_last + 1, waiting for
                        t_last + ``NBEAM``, and ARM after an abort past t_last
                        and after an abort in setup, neither waiting for a
-                       window; each arm is
+                       window or for the sequencer; each arm is
                        read in STATUS in the cycle of its effect and its first
                        timer trigger must fire on the strobe after
                        effect + period + ``T_SETUP``

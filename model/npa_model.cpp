@@ -394,6 +394,12 @@ int Model::read_access(uint32_t addr, uint32_t* data, int64_t limit) {
   return kRespOkay;
 }
 
+// SEQ_STATE stays busy after the strobe of t_last until the sequencer is idle.
+bool Model::sequencer_busy(int64_t limit) const {
+  if (shot_.active) return true;
+  return idle_cycle_ != kKeyStart && limit < seen_in(idle_cycle_);
+}
+
 // REGISTER FILE
 uint32_t Model::read_register(uint32_t addr, bool* mapped, int64_t limit) const {
   *mapped = true;
@@ -413,7 +419,7 @@ uint32_t Model::read_register(uint32_t addr, bool* mapped, int64_t limit) const 
     case kRegCmd:
       return 0;
     case kRegStatus:
-      return uint32_t(armed_at(limit)) | uint32_t(shot_.active ? kSeqAcquire : kSeqIdle) << 1 |
+      return uint32_t(armed_at(limit)) | uint32_t(sequencer_busy(limit) ? kSeqAcquire : kSeqIdle) << 1 |
              uint32_t(request_seen(swap_request_, limit)) << 4 |
              uint32_t(request_seen(commit_request_, limit)) << 5 | uint32_t(!shot_.active) << 6 |
              uint32_t(position_ & 0xFFFF) << 16;
@@ -696,6 +702,7 @@ void Model::command(uint32_t bits) {
       abort_waiting_ = true;
     } else {
       abort_shot();
+      if (timed_) idle_after_abort(write_cycle_ + 2);
     }
     abort_by_command_ = true;
     status_.set(next_event_stamp(), StatusFile::kIrq, kIrqAbortEnd);
@@ -1269,7 +1276,7 @@ void Model::abort_shot() {
 }
 
 // A CMD.ABORT acted on in cycle x ends the shot only if its last formed sample comes from a strobe
-// in x or later.
+// in x or later. Either way the sequencer is idle from x + 1.
 void Model::settle_abort(int64_t cycle) {
   if (!abort_waiting_ || abort_cycle_ > cycle) return;
   abort_waiting_ = false;
@@ -1277,10 +1284,15 @@ void Model::settle_abort(int64_t cycle) {
   const int64_t key = event_key_;
   use_cycle(abort_cycle_);
   abort_shot();
+  idle_after_abort(abort_cycle_);
   try_boundary();
   timed_ = timed;
   event_key_ = key;
 }
+
+// A late abort leaves the tail of the last shot's slots to complete, but the sequencer itself
+// is idle from x + 1, so an arm from then on does not wait for t_last + NBEAM.
+void Model::idle_after_abort(int64_t cycle) { idle_cycle_ = std::min(idle_cycle_, cycle + 1); }
 
 void Model::abort() {
   settle_abort(kKeyEnd);
@@ -1293,6 +1305,7 @@ void Model::abort() {
     use_untimed();
   }
   abort_shot();
+  if (strobes_timed_) idle_after_abort(last_strobe_cycle_ + int64_t{wdog_} + 1);
   set_err(kErrWdog);
   raise_irq(kIrqAbortEnd);
   set_armed(false);

@@ -235,6 +235,8 @@ class Model {
   void finish_shot();
   void abort_shot();
   void settle_abort(int64_t cycle);
+  void idle_after_abort(int64_t cycle);
+  bool sequencer_busy(int64_t limit) const;
   std::vector<int32_t> chain_input(const BeamShot& beam, int norm_shift) const;
   void keep_trace(const BeamShot& beam, int index, const std::vector<int32_t>& input);
 
@@ -274,7 +276,7 @@ class Model {
   bool arm_deferred_ = false;
   bool arm_waiting_ = false;  // an arm that takes effect in arm_wait_cycle_
   int64_t arm_wait_cycle_ = 0;
-  int64_t idle_cycle_ = kKeyStart;  // t_last + NBEAM of the last complete shot
+  int64_t idle_cycle_ = kKeyStart;  // t_last + NBEAM of the last complete shot, or x + 1 of a late abort
   int64_t tx_hold_until_ = kKeyStart;  // t_F + TX_WINDOW of the last shot ended by an abort
   int position_ = 0;
   bool abort_by_command_ = false;

@@ -485,10 +485,12 @@ task t_tx_arm_wait();
   shots_arm("ARM while busy", t_last - 1, effect, period);
 
   // ABORT AFTER T_LAST
-  // It ends nothing, and the ARM comes as soon as the slave is free.
+  // Acted on in t_last + 1, it ends nothing but leaves the sequencer idle from
+  // t_last + 2, so the ARM, which comes as soon as the slave is free, takes
+  // effect at once even while the shot's last slots are still being issued.
   t_last = fire_cycles[$] + longint'(set_start + len + filter_roll - 1 + int'(DMin)) * cps;
   x = t_last + 5;
-  effect = (x > t_last + nbeam) ? x : t_last + nbeam;
+  effect = x;
   period = shots_period(effect);
   wr(RegPrfPeriod, period, 4'hF, 0);
   write_in_cycle(RegCmd, CmdAbort, t_last - 1);

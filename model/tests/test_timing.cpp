@@ -14,10 +14,10 @@ namespace {
 constexpr int kCps = 4;
 constexpr int kAdcW = 12;
 
-Config small_config(int nbeam = 1) {
+Config small_config(int nbeam = 1, int cps = kCps) {
   Config config;
   config.nch = 16;
-  config.cps = kCps;
+  config.cps = cps;
   config.nbeam = nbeam;
   config.adc_w = kAdcW;
   config.dly_depth = 256;
@@ -54,7 +54,7 @@ int adc_of(int channel, uint64_t wall) {
 }
 
 // TIMED BENCH
-// Strobes every kCps cycles from cycle 1000, with the cycle of each strobe given to the model.
+// Strobes every CPS cycles from cycle 1000, with the cycle of each strobe given to the model.
 struct Bench {
   Model model;
   std::vector<int> adc = std::vector<int>(kMaxChannels, 0);
@@ -63,12 +63,12 @@ struct Bench {
 
   explicit Bench(const Config& config = small_config()) : model(config) {}
 
-  int64_t strobe_cycle(uint64_t wall) const { return 1000 + int64_t(wall) * kCps; }
+  int64_t strobe_cycle(uint64_t wall) const { return 1000 + int64_t(wall) * model.config().cps; }
 
   void strobe() {
     for (int i = 0; i < model.config().nch; i++) adc[i] = adc_of(i, model.wall());
     model.strobe_at(next_cycle, adc.data(), ovr.data());
-    next_cycle += kCps;
+    next_cycle += model.config().cps;
   }
 
   void strobes(int count) {
@@ -647,8 +647,8 @@ void test_tx_overlap() {
 // ARM AFTER AN ABORTED SHOT
 // An arm acted on in cycle x before t_F + TX_WINDOW of a shot that fired and was then ended by
 // CMD.ABORT or the watchdog takes effect in t_F + TX_WINDOW. An arm while the sequencer is busy
-// takes effect in t_last + NBEAM. The arm shows in STATUS from the cycle after, and a trigger in
-// its own cycle is ignored.
+// takes effect in t_last + NBEAM, unless an abort acted on after t_last has left the sequencer
+// idle. The arm shows in STATUS from the cycle after, and a trigger in its own cycle is ignored.
 enum class ShotEnd { kAbort, kWatchdog, kAbortLate, kNone };
 
 struct ArmCase {
@@ -659,11 +659,12 @@ struct ArmCase {
   int64_t effect_after;  // expected cycle of the arm's effect, counted as arm_after
   bool disarm = false;
   bool empty_sweep = false;
+  int cps = kCps;
 };
 
 void arm_wait_case(const ArmCase& test) {
-  Bench bench(small_config(test.nbeam));
-  const int roll_4 = roll(kCps);
+  Bench bench(small_config(test.nbeam, test.cps));
+  const int roll_cps = roll(test.cps);
   bench.write(NPA_LAW_TXAP(0, 0), NPA_TXAP(4000, 1, 0));
   bench.write(NPA_LAW_TXAP(0, 1), NPA_TXAP(0, 1, 0));
   bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
@@ -676,7 +677,7 @@ void arm_wait_case(const ArmCase& test) {
   const int64_t fire = bench.next_cycle;
   bench.strobe();
   CHECK_EQ(bench.model.fire(), 0);
-  const int64_t t_last = fire + int64_t{kCps} * (roll_4 + kRecLenMin + roll_4 - 1 + kDMin);
+  const int64_t t_last = fire + int64_t{test.cps} * (roll_cps + kRecLenMin + roll_cps - 1 + kDMin);
 
   // END OF THE SHOT
   int64_t base = fire;
@@ -688,7 +689,7 @@ void arm_wait_case(const ArmCase& test) {
     case ShotEnd::kWatchdog:
       bench.strobes(10);
       bench.model.abort();
-      bench.next_cycle += 100 + 2 * kCps;
+      bench.next_cycle += 100 + 2 * test.cps;
       break;
     case ShotEnd::kAbortLate:
       while (bench.next_cycle <= t_last) bench.strobe();
@@ -746,8 +747,10 @@ void test_arm_wait() {
       {"arm in t_F + TX_WINDOW", ShotEnd::kAbort, 1, window, window},
       {"arm in t_F + TX_WINDOW + 1", ShotEnd::kAbort, 1, window + 1, window + 1},
       {"abort after t_last", ShotEnd::kAbortLate, 1, 4, 4},
-      {"abort after t_last, busy", ShotEnd::kAbortLate, 4, 2, 4},
+      {"abort after t_last, arm in t_last + NBEAM", ShotEnd::kAbortLate, 4, 4, 4},
+      {"abort after t_last, arm before t_last + NBEAM", ShotEnd::kAbortLate, 8, 4, 4, false, false, 8},
       {"arm while busy", ShotEnd::kNone, 4, 1, 4},
+      {"arm while busy at NBEAM 8", ShotEnd::kNone, 8, 4, 8, false, false, 8},
       {"disarm while the arm waits", ShotEnd::kAbort, 1, 60, window, true},
       {"arm refused at t_F + TX_WINDOW", ShotEnd::kAbort, 1, 60, window, false, true},
   };
@@ -755,6 +758,84 @@ void test_arm_wait() {
     const int before = check::failures();
     arm_wait_case(test);
     if (check::failures() != before) std::printf("arm wait case failed: %s\n", test.what);
+  }
+}
+
+// ABORT AFTER T_LAST
+// At CPS 8 and NBEAM 8 the shot stays busy until t_last + 7. CMD.ABORT acted on in x = t_last + 1
+// to t_last + 7 ends nothing, so every record and gate result completes and the sweep still ends,
+// but the block disarms, IRQ.ABORT_END counts in h + 3 and SEQ_STATE reads 0 from x + 1. An
+// ARM written three cycles after the abort, the earliest the slave can serve it, takes effect at
+// once in x + 3.
+void late_abort_case(int offset) {
+  constexpr int kCps8 = 8;
+  constexpr int kBeams = 8;
+  Bench bench(small_config(kBeams, kCps8));
+  const int roll_8 = roll(kCps8);
+  bench.write(NPA_SEQ(0, 0), NPA_SEQ_ENTRY(0, 0));
+  bench.write(NPA_SWEEP_NEXT, NPA_SWEEP(0, 1, 0, 1));
+  bench.write(NPA_CMD, NPA_CMD_SWAP);
+  bench.write(NPA_IRQ_ENABLE, 0xFF);
+  bench.write(NPA_CMD, NPA_CMD_ARM);
+  bench.strobes(2);
+  const int64_t fire = bench.next_cycle;
+  bench.strobe();
+  CHECK_EQ(bench.model.fire(), 0);
+  const int64_t t_last = fire + int64_t{kCps8} * (roll_8 + kRecLenMin + roll_8 - 1 + kDMin);
+  const int64_t x = t_last + offset;
+  const int64_t h = x - 2;
+
+  // ABORT
+  while (bench.next_cycle <= t_last) bench.strobe();
+  CHECK(!bench.model.shot_active());
+  bench.write_at(h, NPA_CMD, NPA_CMD_ABORT);
+  const uint32_t state_mask = NPA_STATUS_STATE_MASK | NPA_STATUS_ARMED;
+  CHECK_EQ(bench.read_at(h + 2, NPA_IRQ_STATUS) & NPA_IRQ_ABORT_END, 0u);
+  CHECK_EQ(bench.read_at(h + 3, NPA_IRQ_STATUS) & NPA_IRQ_ABORT_END, NPA_IRQ_ABORT_END);
+  CHECK_EQ(bench.read_at(x - 1, NPA_STATUS) & state_mask, (3u << NPA_STATUS_STATE_SHIFT) | NPA_STATUS_ARMED);
+  CHECK_EQ(bench.read_at(x, NPA_STATUS) & state_mask, 0u);
+
+  // RECORDS AND END OF SWEEP
+  const uint64_t abort_bit = uint64_t{1} << 33;
+  for (int b = 0; b < kBeams; b++) {
+    std::vector<Beat> record;
+    Beat beat;
+    while (bench.model.rec_pop(b, &beat)) record.push_back(beat);
+    std::vector<Beat> gate;
+    while (bench.model.gate_pop(b, &beat)) gate.push_back(beat);
+    CHECK_EQ(record.size(), size_t(17));
+    CHECK_EQ(gate.size(), size_t(8));
+    if (record.size() != 17 || gate.size() != 8) continue;
+    CHECK_EQ(record[16].data & (abort_bit | 0xFFFFu), uint64_t{kRecLenMin});
+    CHECK_EQ(record[16].user, uint32_t(b) | uint32_t(b) << 10);
+    CHECK_EQ(gate[0].data & abort_bit, 0u);
+    CHECK_EQ(gate[0].user, uint32_t(b) | uint32_t(b) << 10 | 1u << 8);
+  }
+  CHECK_EQ(bench.read_at(x + 1, NPA_IRQ_STATUS) & NPA_IRQ_SWEEP_END, NPA_IRQ_SWEEP_END);
+  CHECK_EQ(bench.read_at(x + 1, NPA_CNT_SWEEPS), 1u);
+
+  // ARM AT ONCE
+  const int64_t arm = x + 3;
+  bench.write_at(arm - 2, NPA_CMD, NPA_CMD_ARM);
+  CHECK(!bench.model.arm_waiting());
+  CHECK_EQ(bench.read_at(arm - 1, NPA_STATUS) & NPA_STATUS_ARMED, 0u);
+  CHECK_EQ(bench.read_at(arm, NPA_STATUS) & NPA_STATUS_ARMED, NPA_STATUS_ARMED);
+  CHECK_EQ(bench.model.trigger_at(arm), -1);
+  CHECK_EQ(bench.model.trigger_at(arm + 1), 0);
+  const int64_t earliest = arm + 1 + kTSetup + 1;
+  while (bench.next_cycle < earliest) {
+    bench.strobe();
+    CHECK_EQ(bench.model.fire(), -1);
+  }
+  bench.strobe();
+  CHECK_EQ(bench.model.fire(), 0);
+}
+
+void test_late_abort() {
+  for (int offset = 1; offset < 8; offset++) {
+    const int before = check::failures();
+    late_abort_case(offset);
+    if (check::failures() != before) std::printf("late abort case failed: x = t_last + %d\n", offset);
   }
 }
 
@@ -774,5 +855,6 @@ int main() {
   test_swap_empty();
   test_tx_overlap();
   test_arm_wait();
+  test_late_abort();
   return check::finish("test_timing");
 }

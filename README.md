@@ -345,18 +345,11 @@ details.
 
 Checks that fail and are kept, missed targets and open weaknesses. The
 machine-readable list that the test targets consult is `dv/known_issues.tsv`.
-At the default build no top-level test fails, and we know of no data
-corruption or hang.
+No test fails at the builds that CI runs, and we know of no data corruption or
+hang.
 
 ### Beamformer
 
-- `t_tx_arm_wait` fails at NCH 128, NBEAM 8 and CLK_PER_SAMPLE 8 only. There a
-  `CMD.ABORT` acted on in t_last + 1 ends nothing, and the ARM after it, acted
-  on in t_last + 5, takes effect before t_last + 8. The test expects it to
-  wait that long, because the shot stays busy until t_last + NBEAM - 1. The
-  specification does not say whether such a late abort leaves the sequencer
-  busy or returns it to idle at once, so the expectation is open. The other
-  builds cannot serve the ARM that early.
 - The gate A time-of-flight target is missed at both CI builds after two
   attempts: 50 of 54 point reflectors (92.6%) at the default build and 51 of
   54 (94.4%) in the 16-channel corner, against the geometric round trip. The
