@@ -84,18 +84,23 @@ Measured figures
 ----------------
 
 The figures were measured on the default build (``NCH=64 NBEAM=4
-CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 NLAW=256``) with all 48 tests of
-``TB_TESTS`` passing and merged, after the filter products were split and the
-channel DC stage moved into ``npa_chan_trim``. Both totals are above the 90%
-bar, and all 55 cover properties were reached. Four line points and three
-branch points were never reached: the negative saturation of the FIR output
-and of the RF output after TCG, the branch of the reciprocal table check in
-the aperture gain (a constant function, which never fails), the clamp of a
-beam index at or above ``NBEAM`` in ``npa_dgen`` and ``npa_dgen_lane`` (no
-beam index reaches it at NBEAM 4, and it keeps reads in range at other
-builds), and the line points of the two empty-sweep disarms of the sequencer
-(``npa_seq.sv`` lines 277 and 289). Verilator reports both arms of those two
-branches taken but their line points not; we did not find out why.
+CLK_PER_SAMPLE=4 ADC_W=12 DLY_DEPTH=1024 NLAW=256``) with all 52 tests of
+``TB_TESTS`` passing and merged, after the transmit shot rows, the arm wait
+after an aborted shot and the TRUNC bit kept by the gates. Both totals are
+above the 90% bar (662 of 667 lines, 710 of 714 branches), and 58 of the 59
+cover properties were reached. ``row_lost_c`` of ``npa_tx`` is not, because a
+transmit row is replaced only when strobes come early, and it is listed as a
+known issue. Five line points and four branch points were never reached: the
+negative saturation of the FIR output and of the RF output after TCG, the
+branch of the reciprocal table check in the aperture gain (a constant
+function, which never fails), the clamp of a beam index at or above ``NBEAM``
+in ``npa_dgen`` and ``npa_dgen_lane`` (no beam index reaches it at NBEAM 4,
+and it keeps reads in range at other builds), the counter of fires closer
+than the shortest spacing in the assertion logic of ``npa_tx`` (lines 174 and
+176, for the same reason as ``row_lost_c``), and the line points of the two
+empty-sweep disarms of the sequencer (``npa_seq.sv`` lines 289 and 301).
+Verilator reports both arms of those two branches taken but their line points
+not; we did not find out why.
 ``t_swap_empty`` checks the disarm at the ports.
 
 =========================== ================= =================
