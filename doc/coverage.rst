@@ -119,8 +119,8 @@ File                        Lines             Branches
 ``npa_seq_trig.sv``         11/11 (100%)      8/8 (100%)
 ``npa_seq_fetch.sv``        7/7 (100%)        8/8 (100%)
 ``npa_seq_slot.sv``         7/7 (100%)        10/10 (100%)
-``npa_seq.sv``              29/31 (93.5%)     44/44 (100%)
-``npa_tx.sv``               9/9 (100%)        8/8 (100%)
+``npa_seq.sv``              36/38 (94.7%)     54/54 (100%)
+``npa_tx.sv``               25/26 (96.2%)     21/22 (95.5%)
 ``npa_chan_trim.sv``        11/11 (100%)      12/12 (100%)
 ``npa_chan_lane.sv``        9/9 (100%)        14/14 (100%)
 ``npa_chan.sv``             19/19 (100%)      18/18 (100%)
@@ -141,7 +141,7 @@ File                        Lines             Branches
 ``npa_gate_format.sv``      34/34 (100%)      42/42 (100%)
 ``npa_gate.sv``             10/10 (100%)      8/8 (100%)
 ``npa_top.sv``              12/12 (100%)      none
-**Total**                   639/643 (99.4%)   687/690 (99.6%)
+**Total**                   662/667 (99.3%)   710/714 (99.4%)
 =========================== ================= =================
 
 The package files carry no points.
