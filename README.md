@@ -438,14 +438,14 @@ hang.
 
 ### All blocks
 
-- `.ci/run` passed all 25 steps in 108 minutes under `taskset -c 0,1` on a
-  clone of this tree, against the aim of about 100 minutes on two cores (CI
-  stops a run at 120). The same run on six cores took 74 minutes. Other jobs
-  kept the machine's remaining cores busy during the first hour, which slowed
-  the longest steps most: the beamformer's default build with its coverage
-  (1,506 s), its formal proofs (730 s), the NCH 128 suite in the simulator
-  (659 s) and the 16-channel corner (562 s). The beamformer's steps take
-  79 minutes, the TFM engine's 20 and the transmit beamformer's 9.
+- `.ci/run` is aimed at about 100 minutes on two cores (CI stops a run at
+  120). Before the tests of overlapping shots, the arm wait and the slow TFM
+  stream were added, it passed all 25 steps in 108 minutes under
+  `taskset -c 0,1`. On this tree it passed all 25 steps in 60 minutes of steps
+  on eight cores, with other simulation and layout jobs running beside it; the
+  two-core time was not measured again. The new tests add about 300,000
+  simulated cycles per build and simulator to the beamformer suite and
+  130,000 to the TFM suite.
 - The beamformer keeps its own AXI4-Lite slave (`npa_regs_axi`), close to the
   one that the TFM engine and the transmit beamformer share, and the
   testbench make rules of the two companion blocks repeat each other.
