@@ -443,9 +443,8 @@ hang.
   stream were added, it passed all 25 steps in 108 minutes under
   `taskset -c 0,1`. On this tree it passed all 25 steps in 60 minutes of steps
   on eight cores, with other simulation and layout jobs running beside it; the
-  two-core time was not measured again. The new tests add about 300,000
-  simulated cycles per build and simulator to the beamformer suite and
-  130,000 to the TFM suite.
+  two-core time was not measured again, and the four new beamformer tests and
+  the new TFM test run at every build and in every simulator of the suites.
 - The beamformer keeps its own AXI4-Lite slave (`npa_regs_axi`), close to the
   one that the TFM engine and the transmit beamformer share, and the
   testbench make rules of the two companion blocks repeat each other.
