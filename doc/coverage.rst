@@ -263,11 +263,11 @@ File                                Lines             Branches
 ``tfm/npa_tfm_dgen_mul.sv``         8/8 (100%)        4/4 (100%)
 ``tfm/npa_tfm_dgen_pipe.sv``        14/14 (100%)      14/14 (100%)
 ``tfm/npa_tfm_dgen.sv``             54/54 (100%)      39/40 (97.5%)
-``tfm/npa_tfm_sum_lane.sv``         13/13 (100%)      2/2 (100%)
+``tfm/npa_tfm_sum_lane.sv``         14/14 (100%)      2/2 (100%)
 ``tfm/npa_tfm_sum.sv``              10/10 (100%)      4/4 (100%)
 ``tfm/npa_tfm_accum.sv``            26/26 (100%)      26/26 (100%)
 ``tfm/npa_tfm_out.sv``              29/29 (100%)      32/32 (100%)
-**Total**                           349/352 (99.1%)   371/374 (99.2%)
+**Total**                           350/353 (99.2%)   371/374 (99.2%)
 =================================== ================= =================
 
 The exclusions remove 45 points: the checkers under ```ifndef SYNTHESIS``
