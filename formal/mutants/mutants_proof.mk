@@ -2,8 +2,10 @@
 # Each surviving mutant is compared with the original unit at every output from a common
 # reset. SymbiYosys builds the miter model, ABC proves it by signal correspondence, induction
 # and PDR (a miter left without registers goes to a combinational check, where UNSATISFIABLE
-# means equal), and a counterexample is replayed by SymbiYosys as a readable trace. Only a proof
-# passes; a counterexample, a time-out or an undecided run fails the target.
+# means equal), and a counterexample is replayed by SymbiYosys as a readable trace. A proof with
+# an .eqy script in place of the .sby is run by eqy, which splits both copies into matched
+# partitions and passes only when every partition is proved. Only a proof passes; a
+# counterexample, a time-out or an undecided run fails the target.
 MUTANT_PROOF_DIR         := $(BUILD_DIR)/mutant_proofs
 # A proof named like m19_lane3 is a part of the proof of m19 and applies the same row. It runs
 # m19_lane.sby with the lane index set to 3. The m19 proof is cut at the lane ports and needs
@@ -49,11 +51,18 @@ $(MUTANT_PROOF_DIR)/%.result: $(MUTANT_PROOF_INPUTS)
 	      touch -d @0 $@; \
 	      exit 0; \
 	    fi ;; \
-	  *) cp $(MUTANT_PROOF_SOURCES)/$*.sby $$dir/$*.sby ;; \
+	  *) if [ -f $(MUTANT_PROOF_SOURCES)/$*.sby ]; then cp $(MUTANT_PROOF_SOURCES)/$*.sby $$dir/$*.sby; fi ;; \
 	esac; \
 	start=$$(date +%s); \
 	if ! MUTANT_TABLE=$(MUTANT_PROOF_TABLE) formal/mutants/mutate.sh $(firstword $(subst _, ,$*)) $$dir/mutant > $$dir/mutate.log 2>&1; then \
 	  echo "UNDECIDED $* (mutant does not apply, $$dir/mutate.log)" > $@; \
+	elif [ -f $(MUTANT_PROOF_SOURCES)/$*.eqy ]; then \
+	  if (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) eqy -f -d run $(CURDIR)/$(MUTANT_PROOF_SOURCES)/$*.eqy > eqy.log 2>&1) \
+	      && grep -q 'DONE (PASS' $$dir/eqy.log; then \
+	    echo "PROVED $* (every partition, $$(( $$(date +%s) - start )) s)" > $@; \
+	  else \
+	    echo "UNDECIDED $* (a partition unproved in $(MUTANT_PROOF_LIMIT) s, a difference or a tool error, $$dir/eqy.log)" > $@; \
+	  fi; \
 	elif [ -n "$(filter $*,$(MUTANT_PROOF_INDUCTION))" ]; then \
 	  (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sby -f -d induction $*.sby induction > induction.log 2>&1); \
 	  if grep -q 'DONE (PASS' $$dir/induction.log; then \
