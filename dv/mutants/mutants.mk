@@ -1,7 +1,7 @@
 # MUTANTS
 .PHONY: mutants mutants-check
 mutants:
-	dv/mutants/run.sh
+	MUTANT_PROOF_IDS="$(MUTANT_PROOF_IDS)" dv/mutants/run.sh
 
 mutants-check:
 	dv/mutants/check.sh

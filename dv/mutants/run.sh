@@ -3,7 +3,9 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-if [ "${MUTANT_BLOCK:-beamformer}" = tfm ]; then
+block="${MUTANT_BLOCK:-beamformer}"
+if [ "$block" = tfm ]; then
+  name="TFM engine"
   table=dv/mutants/tfm_mutants.tsv
   waivers=dv/mutants/tfm_waivers.tsv
   proved=dv/mutants/tfm_proved.tsv
@@ -11,7 +13,8 @@ if [ "${MUTANT_BLOCK:-beamformer}" = tfm ]; then
   out="$PWD/build/tfm_mutants"
   config="BLOCK=tfm NCH=16 CLK_PER_SAMPLE=2 ADC_W=14 ASCAN_DEPTH=512 NPIX_MAX=4096"
   config_dir=tfm_n16_c2_a14_d512_p4096
-elif [ "${MUTANT_BLOCK:-beamformer}" = txc ]; then
+elif [ "$block" = txc ]; then
+  name="transmit beamformer"
   table=dv/mutants/txc_mutants.tsv
   waivers=dv/mutants/txc_waivers.tsv
   proved=dv/mutants/txc_proved.tsv
@@ -20,6 +23,7 @@ elif [ "${MUTANT_BLOCK:-beamformer}" = txc ]; then
   config="BLOCK=txc NCH=16 NLAW=32 WAVE_DEPTH=256 NWAVE=2 CLK_PER_SAMPLE=2 TXC_CHAN_SIMS=sim TXC_CHAN_CONFIGS=build"
   config_dir=txc_n16_w12_d256_v2_l32_c2
 else
+  name="beamformer"
   table=dv/mutants/mutants.tsv
   waivers=dv/mutants/waivers.tsv
   proved=dv/mutants/proved.tsv
@@ -30,8 +34,12 @@ else
 fi
 jobs="${MUTANT_JOBS:-$(nproc)}"
 # Units whose rows run, by file name (npa_tfm_regs for rtl/tfm/npa_tfm_regs*.sv); all when empty.
+# A row that is left out counts as not run, so a partial run never passes.
 units="${MUTANT_UNITS:-}"
 limit="${MUTANT_TIME_LIMIT:-900}"
+# Proofs that make mutant-proofs runs for this block. A row counts as proved only when its
+# proof, or every part of it (m19 and m19_lane0, for example), is among them.
+proof_ids="${MUTANT_PROOF_IDS:-}"
 
 mkdir -p "$out"
 rm -f "$out"/*.status
@@ -134,14 +142,24 @@ waived=0
 known=0
 equivalent=0
 other=0
+left_out=0
 printf 'id\tstatus\n' > "$out/results.tsv"
-for status_file in "$out"/*.status; do
-  id=$(basename "$status_file" .status)
-  status=$(cat "$status_file")
+while IFS=$'\t' read -r id _; do
+  status_file="$out/$id.status"
+  if [ -f "$status_file" ]; then
+    status=$(cat "$status_file")
+  else
+    status="not run"
+    left_out=$((left_out + 1))
+  fi
   if [ "$status" = survived ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
     status=waived
   elif [ "$status" = survived ] && [ -f "$proved" ] && grep -q "^$id	" "$proved"; then
-    status=proved
+    if printf '%s\n' $proof_ids | grep -qE "^${id}(_|$)"; then
+      status=proved
+    else
+      status="proved in the table, no proof run"
+    fi
   elif [ "$status" = survived ] && grep -q "^mutant:$known_prefix$id	" dv/known_issues.tsv; then
     status=known
   fi
@@ -154,8 +172,9 @@ for status_file in "$out"/*.status; do
     proved) equivalent=$((equivalent + 1)) ;;
     *) other=$((other + 1)) ;;
   esac
-done
+done < <(grep -v '^#' "$table" | tail -n +2 | grep -v '^$')
+rows=$((killed + survived + waived + known + equivalent + other))
 cat "$out/results.tsv"
-echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $known survived as known issues, $other did not run"
+echo "mutants of the $name ($table, $rows rows): $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $known survived as known issues, $other did not run or have no proof ($left_out left out)"
 echo "$((killed + equivalent)) passed, $((survived + other)) failed"
-[ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
+[ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$waived" -le 2 ]

@@ -17,7 +17,8 @@ TXC_MUTANT_TESTS := m01=t_txc_errors m02=t_txc_errors m03=t_txc_regs \
 .PHONY: mutants mutants-check sim-elab
 
 mutants:
-	MUTANT_BLOCK=txc MUTANT_JOBS=$(TXC_MUTANT_JOBS) MUTANT_TESTS="$(TXC_MUTANT_TESTS)" dv/mutants/run.sh
+	MUTANT_BLOCK=txc MUTANT_JOBS=$(TXC_MUTANT_JOBS) MUTANT_TESTS="$(TXC_MUTANT_TESTS)" \
+	  MUTANT_PROOF_IDS="$(MUTANT_PROOF_IDS)" dv/mutants/run.sh
 
 mutants-check:
 	MUTANT_BLOCK=txc dv/mutants/check.sh
