@@ -12,7 +12,7 @@ trace: smtbmc yices
 
 [script]
 read_slang -DFORMAL -Wno-index-oob -I rtl --top npa_seq_m06_miter -GNCH=16 -GNBEAM=2 -GCLK_PER_SAMPLE=2 -GNLAW=32 -F design.f mutant/npa_seq_m06.sv miter/npa_seq_m06_miter.sv
-prep -flatten -top npa_seq_m06_miter
+prep -memx -flatten -top npa_seq_m06_miter
 memory_map
 setundef -zero -init
 opt -full

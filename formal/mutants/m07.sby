@@ -12,7 +12,7 @@ trace: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DNPA_MUTANT=npa_regs_shadow_m07 -Wno-index-oob -I rtl --top npa_regs_shadow_miter -GNCH=16 -GCLK_PER_SAMPLE=2 -F design.f mutant/npa_regs_shadow_m07.sv miter/npa_regs_shadow_miter.sv
-prep -flatten -top npa_regs_shadow_miter
+prep -memx -flatten -top npa_regs_shadow_miter
 memory_map
 setundef -zero -init
 opt -full

@@ -12,7 +12,7 @@ trace: smtbmc yices
 
 [script]
 read_slang -DFORMAL -Wno-index-oob -I rtl -DNPA_MUTANT=npa_lawmem_m13 --top npa_lawmem_miter -GNCH=16 -GNLAW=32 --blackboxed-module npa_ram_1rw --blackboxed-module npa_ram_1r1w -F design.f mutant/npa_lawmem_m13.sv miter/npa_lawmem_miter.sv
-prep -flatten -top npa_lawmem_miter
+prep -memx -flatten -top npa_lawmem_miter
 delete t:npa_ram_1rw t:npa_ram_1r1w
 select -assert-none t:npa_ram_*
 connect -set u_mutant.knot_rdata u_original.knot_rdata

@@ -12,7 +12,7 @@ trace: smtbmc yices
 
 [script]
 read_slang -DFORMAL -Wno-index-oob -I rtl --top npa_adder_tree_m20_miter -GN=16 -F design.f mutant/npa_adder_tree_m20.sv miter/npa_adder_tree_m20_miter.sv
-prep -flatten -top npa_adder_tree_m20_miter
+prep -memx -flatten -top npa_adder_tree_m20_miter
 memory_map
 setundef -zero -init
 opt -full

@@ -12,7 +12,7 @@ trace: smtbmc yices
 
 [script]
 read_slang -DFORMAL -Wno-index-oob -I rtl --top npa_post_out_m25_miter -GNBEAM=1 --blackboxed-module npa_ram_1rw --blackboxed-module npa_ram_1r1w -F design.f mutant/npa_post_out_m25.sv miter/npa_post_out_m25_miter.sv
-prep -flatten -top npa_post_out_m25_miter
+prep -memx -flatten -top npa_post_out_m25_miter
 delete t:npa_ram_1rw t:npa_ram_1r1w
 select -assert-none t:npa_ram_*
 connect -set u_mutant.u_fifo.g_ram.ram_rdata u_original.u_fifo.g_ram.ram_rdata

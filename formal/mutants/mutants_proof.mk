@@ -6,6 +6,9 @@
 # an .eqy script in place of the .sby is run by eqy, which splits both copies into matched
 # partitions and passes only when every partition is proved. Only a proof passes; a
 # counterexample, a time-out or an undecided run fails the target.
+# Every miter script reads the design with prep -memx, which drops an array write past the end
+# and reads X past it, as the language does. Without it, wreduce narrows the address and such a
+# write lands on a real element.
 MUTANT_PROOF_DIR         := $(BUILD_DIR)/mutant_proofs
 # A proof named like m19_lane3 is a part of the proof of m19 and applies the same row. It runs
 # m19_lane.sby with the lane index set to 3. The m19 proof is cut at the lane ports and needs

@@ -12,7 +12,7 @@ trace: smtbmc yices
 
 [script]
 read_slang -DFORMAL -Wno-index-oob -I rtl -DNPA_MUTANT=npa_tfm_seq_m06 --top npa_tfm_seq_miter -F design.f mutant/npa_tfm_seq_m06.sv miter/npa_tfm_seq_miter.sv
-prep -flatten -top npa_tfm_seq_miter
+prep -memx -flatten -top npa_tfm_seq_miter
 memory_map
 setundef -zero -init
 opt -full

@@ -12,7 +12,7 @@ trace: smtbmc yices
 
 [script]
 read_slang -DFORMAL -Wno-index-oob -I rtl -DNPA_MUTANT=npa_tfm_capture_lane_m26 --top npa_tfm_capture_lane_miter --blackboxed-module npa_ram_1rw -F design.f mutant/npa_tfm_capture_lane_m26.sv miter/npa_tfm_capture_lane_miter.sv
-prep -flatten -top npa_tfm_capture_lane_miter
+prep -memx -flatten -top npa_tfm_capture_lane_miter
 delete t:npa_ram_1rw
 select -assert-none t:npa_ram_*
 connect -set u_mutant.bank_data u_original.bank_data

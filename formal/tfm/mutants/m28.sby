@@ -12,8 +12,6 @@ trace: smtbmc yices
 
 [script]
 read_slang -DFORMAL -Wno-index-oob -I rtl -DNPA_MUTANT=npa_tfm_sum_lane_m28 --top npa_tfm_sum_lane_miter -F design.f mutant/npa_tfm_sum_lane_m28.sv miter/npa_tfm_sum_lane_miter.sv
-# Out-of-range array writes are dropped and reads give X, as the language defines them.
-# Without -memx, wreduce narrows the write address and the extra pass lands on element 0.
 prep -memx -flatten -top npa_tfm_sum_lane_miter
 memory_map
 setundef -zero -init
