@@ -3,7 +3,7 @@
 # and this folder of proof scripts and miters.
 MUTANT_PROOF_TABLE   := dv/mutants/txc_mutants.tsv
 MUTANT_PROOF_SOURCES := formal/txc/mutants
-MUTANT_PROOF_IDS     ?= m07
+MUTANT_PROOF_IDS     ?= m03 m06 m07
 MUTANT_PROOF_LIMIT   ?= 900
 
 include formal/mutants/mutants_proof.mk
