@@ -176,5 +176,5 @@ done < <(grep -v '^#' "$table" | tail -n +2 | grep -v '^$')
 rows=$((killed + survived + waived + known + equivalent + other))
 cat "$out/results.tsv"
 echo "mutants of the $name ($table, $rows rows): $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $known survived as known issues, $other did not run or have no proof ($left_out left out)"
-echo "$((killed + equivalent)) passed, $((survived + other)) failed"
+echo "$((killed + equivalent)) passed, $waived waived, $known known issues, $((survived + other)) failed"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$waived" -le 2 ]

@@ -17,9 +17,11 @@ MUTANT_PROOF_DIR         := $(BUILD_DIR)/mutant_proofs
 # TCG stage by k-induction (MUTANT_PROOF_INDUCTION, the induction task of its .sby), and
 # m01_gain for the gain path, whose miter assumes the register equalities that m01_tcg proves.
 # Its constraints are used by the signal correspondence (MUTANT_PROOF_CONSTRAINED).
+# The adder tree is built twice in the summing unit, so m20 is proved at the widths of the beam
+# sum and m20_weight at those of the weight sum (11 bits in, 15 out at NCH 16).
 M19_LANES                := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
 MUTANT_PROOF_IDS         ?= m01 m01_tcg m01_gain m06 m07 m08 m13 m14 m19 \
-                            $(addprefix m19_lane,$(M19_LANES)) m20 m25 m27
+                            $(addprefix m19_lane,$(M19_LANES)) m20 m20_weight m25 m27
 MUTANT_PROOF_INDUCTION   := m01_tcg
 MUTANT_PROOF_CONSTRAINED := m01_gain
 MUTANT_PROOF_LIMIT       ?= 300

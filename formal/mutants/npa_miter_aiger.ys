@@ -1,4 +1,5 @@
 read_rtlil model/model/design_prep.il
+select -assert-min 1 t:$assert
 opt -full
 techmap
 setundef -zero
@@ -6,4 +7,4 @@ opt -fast
 dffunmap
 aigmap
 opt_clean
-write_aiger -I -B -zinit miter.aig
+write_aiger -I -zinit miter.aig

@@ -11,9 +11,12 @@ trace: depth 24
 trace: smtbmc yices
 
 [script]
-exec -- sed -e 's/OutFifoDepth = 512/OutFifoDepth = 4/' rtl/tfm/npa_tfm_pkg.sv > npa_tfm_pkg_small.sv
-read_slang -DFORMAL -Wno-index-oob -I rtl -DNPA_MUTANT=npa_tfm_out_m19 --top npa_tfm_out_miter npa_tfm_pkg_small.sv rtl/lib/npa_ram_1r1w.sv rtl/lib/npa_fifo.sv rtl/npa_isqrt.sv rtl/tfm/npa_tfm_out.sv mutant/npa_tfm_out_m19.sv miter/npa_tfm_out_miter.sv
+read_slang -DFORMAL -Wno-index-oob -I rtl -DNPA_MUTANT=npa_tfm_out_m19 --top npa_tfm_out_miter --blackboxed-module npa_ram_1r1w -F design.f mutant/npa_tfm_out_m19.sv miter/npa_tfm_out_miter.sv
 prep -memx -flatten -top npa_tfm_out_miter
+delete t:npa_ram_1r1w
+select -assert-none t:npa_ram_*
+connect -set u_mutant.u_fifo.g_ram.ram_rdata u_original.u_fifo.g_ram.ram_rdata
+setundef -undriven -anyseq
 memory_map
 setundef -zero -init
 opt -full

@@ -95,8 +95,20 @@ module npa_tfm_out_miter
   assign same[7] = original_drop == mutant_drop;
   assign same[8] = original_empty == mutant_empty;
 
+  // FIFO RAM REQUESTS
+  // The RAM is cut in the proof script, so its requests are compared here.
+  logic same_ram;
+  assign same_ram =
+      u_original.u_fifo.g_ram.ram_write == u_mutant.u_fifo.g_ram.ram_write &&
+      u_original.u_fifo.g_ram.ram_read == u_mutant.u_fifo.g_ram.ram_read &&
+      (!u_original.u_fifo.g_ram.ram_write ||
+       (u_original.u_fifo.g_ram.wptr_q == u_mutant.u_fifo.g_ram.wptr_q &&
+        u_original.u_fifo.in_data_i == u_mutant.u_fifo.in_data_i)) &&
+      (!u_original.u_fifo.g_ram.ram_read ||
+       u_original.u_fifo.g_ram.rptr_q == u_mutant.u_fifo.g_ram.rptr_q);
+
   always_comb begin
-    assert (&same);
+    assert (&same && same_ram);
   end
 
 endmodule
