@@ -470,21 +470,35 @@ module renamed (``npa_regs_shadow_m07``, for example), into the build folder and
 never into ``rtl/``. A miter in ``formal/mutants/`` instantiates the original and
 the copy on shared inputs, holds reset low in the first cycle and asserts that
 every output is equal in every cycle. SymbiYosys builds the model, and ABC's
-``dprove`` proves it by register correspondence, induction and PDR.
+``dprove`` proves it by register correspondence, induction and PDR. A model
+without an assertion stops the proof, so a miter that compares nothing cannot
+pass. A proof script may name an ``.eqy`` file in place of the ``.sby``, and
+eqy then proves the copies equal partition by partition. The transmit
+beamformer uses that for one row.
 
 ``make mutant-proofs`` prints one line per mutant (PROVED, DIFFERS or
 UNDECIDED) and ``mutant proofs: N passed, M failed``, and fails on anything but
 PROVED. Each proof has 300 s (``MUTANT_PROOF_LIMIT``) and its PDR step 200 s.
 When ABC finds the networks unequal, SymbiYosys replays the miter for 24 cycles
-and keeps the trace. With ``-j8`` the 28 proofs of the ten mutants took 2.7 min
-on a busy machine. The work folders are under ``build/<config>/mutant_proofs``.
+and keeps the trace. With ``-j3`` the 29 proofs of the ten mutants took 1 min
+33 s on a busy machine. The work folders are under
+``build/<config>/mutant_proofs``.
 
 Registers without a reset and memory arrays start at zero in both copies, and
-registers with a reset start from it. Undefined values, such as a read past the
-end of an array, are taken as zero in both copies. The proof therefore covers
-every input sequence from that one start state. A proof at unit level is
-stronger than the top level needs, because it also covers inputs that the
+registers with a reset start from it. Undefined values are taken as zero in
+both copies. The proof therefore covers every input sequence from that one
+start state, and not a start in which a register without a reset holds some
+other value. That is a limit of every mutant proof here. A proof at unit level
+is stronger than the top level needs, because it also covers inputs that the
 neighbouring units never drive.
+
+Every script reads the design with ``prep -memx``. A write past the end of an
+array is then dropped and a read past it gives an undefined value, as the
+language defines them. Without the option, Yosys narrows the address of an
+array to the array's size, so such a write lands on a real element. That made
+row m28 of the TFM engine differ in its first proof, and it matters wherever a
+mutant moves a loop bound (m07 and m20 here). Every proof passed again with
+the option.
 
 The full sizes do not fit in the limit, so the miters are built at small
 parameters, given in the table below. Every miter except m06 uses the smallest
@@ -560,7 +574,7 @@ m08    ``npa_regs_shadow``  proved      full                                  NC
 m13    ``npa_lawmem``       proved      full, RAMs cut                        NCH 16, NLAW 32
 m14    ``npa_lawmem``       proved      full, RAMs cut                        NCH 16, NLAW 32
 m19    ``npa_dgen``         proved      full, lanes cut, one proof per lane   NCH 16, NBEAM 1, NLAW 32, DLY 256
-m20    ``npa_adder_tree``   proved      full (combinational)                  N 16
+m20    ``npa_adder_tree``   proved      full, both trees of ``npa_sum``       N 16, widths 29/36 and 11/15
 m25    ``npa_post_out``     proved      full, FIFO RAM cut                    NBEAM 1
 m27    ``npa_gate_unit``    proved      full (PDR)                            no parameters
 ====== ==================== =========== ===================================== ==============================
@@ -897,3 +911,43 @@ Two rows are waived in ``dv/mutants/txc_waivers.tsv``. m06 changes the reset
 value of a read select that every read loads before its data are used. m18
 grants the law memory's register port without a request or against the fetch,
 which the register decode never lets happen at the block's ports.
+
+History of the mutant tables
+----------------------------
+
+Each block's table was drawn once by ``dv/mutants/draw.sh`` and committed
+before its first run. We read the history of the three
+tables, their proved and waiver lists and ``dv/known_issues.tsv`` from those
+commits on. No row was ever redrawn, removed or given another fault, so no
+row had to come back, and every table still holds the 30 rows of its draw.
+What did change is listed below.
+
+- Lines moved with edits above them. ``make mutants-check`` finds the old text
+  of every row on its line, and a row whose text is gone is reported, never
+  dropped.
+- Rows moved with their logic when a unit was split. Beamformer m01, m07 and
+  m08 moved from ``npa_regs.sv`` to ``npa_regs_shadow.sv``, m03 from
+  ``npa_seq.sv`` to ``npa_seq_slot.sv`` and m09 to ``npa_seq_trig.sv``. TFM m03,
+  m04 and m10 moved from the engine's register slave to the shared
+  ``rtl/lib/npa_axil_slave.sv``.
+- The text of three beamformer rows was rewritten to match the new line, with
+  the same operator change. In m09 the strobe is the port ``fire_i`` of the
+  trigger module (``fire_q`` before). In m22 the per-beam read became
+  ``clamp_q[beam_index(st4_beam)]`` when every array index was kept in range.
+  In m27 only the alignment spaces changed.
+- The test column names the test that reaches a row's line in place of the
+  drawn default: beamformer m06, m11, m22, m29 and m30, TFM m01, m07, m11, m15,
+  m22 and m25. The transmit table keeps the drawn default, and
+  ``TXC_MUTANT_TESTS`` names the tests that run.
+- Survivors left their lists only by a kill or a proof. The beamformer's first
+  run left ten survivors, listed as known issues. Eight were proved, and m01
+  and m19 were waived until their split proofs passed. TFM m22 was a known
+  issue until ``t_tfm_abort_process`` killed it. Transmit m03 and m20 were
+  known issues and m06 a waiver until their miters proved them, and TFM m28
+  was waived until its proof read out-of-range accesses as the language does.
+
+``make mutants`` now counts every row of the table and prints, for each block,
+``mutants of the <block> (<table>, 30 rows): ...`` with the killed, proved,
+waived, known and missing rows. A row left out of a run counts as missing and
+fails the target, more than two waived rows fail it, and a row counts as proved
+only when ``make mutant-proofs`` of its block runs its proof.
