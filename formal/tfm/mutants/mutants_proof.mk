@@ -3,6 +3,6 @@
 # and this folder of proof scripts and miters.
 MUTANT_PROOF_TABLE   := dv/mutants/tfm_mutants.tsv
 MUTANT_PROOF_SOURCES := formal/tfm/mutants
-MUTANT_PROOF_IDS     ?= m06 m19 m20 m21 m24 m26 m29
+MUTANT_PROOF_IDS     ?= m06 m18 m19 m20 m21 m24 m26 m29
 
 include formal/mutants/mutants_proof.mk
