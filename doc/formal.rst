@@ -737,11 +737,9 @@ The engine's 30 mutants are in ``dv/mutants/tfm_mutants.tsv``, drawn once by
 ``MUTANT_BLOCK=tfm dv/mutants/draw.sh`` after every unit was in place, and
 committed before the first run. ``make mutants BLOCK=tfm`` applies each row to
 a copy at ``NCH`` 16, ``CLK_PER_SAMPLE`` 2, ``ADC_W`` 14, ``ASCAN_DEPTH`` 512
-and ``NPIX_MAX`` 4096 and runs its test in the simulator. ``TFM_MUTANT_UNITS``
-names the units whose rows run. It holds all seven units, because the tests of
-every unit pass at the top level. The rows fall into the units as follows:
-regs 9, seq 6, capture 9, sum 1, accum 2 and out 3, and none in the delay
-generator.
+and ``NPIX_MAX`` 4096 and runs its test in the simulator. Every row runs. The
+rows fall into the units as follows: regs 9, seq 6, capture 9, sum 1, accum 2
+and out 3, and none in the delay generator.
 
 The first run killed 15 rows with the drawn tests (``t_tfm_regs`` and
 ``t_tfm_random``). Six survivors are killed by the test that reaches their
@@ -749,37 +747,66 @@ line, which is now in the test column: m01 (``t_tfm_overrun``), m07
 (``t_tfm_errors``), m11 (``t_tfm_commit_check``), m15 (``t_tfm_wdog``), m22
 (``t_tfm_abort_process``) and m25 (``t_tfm_stall_last``). m22 makes the image
 memory keep taking pixels after an abort, and only ``t_tfm_abort_process``
-aborts a shot while pixels are in the sum pipeline. The last full run gave 21
-killed, 7 proved equivalent and 2 waived, and the target passed.
+aborts a shot while pixels are in the sum pipeline. The last full run,
+``make mutants BLOCK=tfm TFM_MUTANT_JOBS=3``, gave 21 killed and 9 proved
+equivalent, with no row waived.
 
-``make mutant-proofs BLOCK=tfm`` proves the seven equivalent rows with the rule
+``make mutant-proofs BLOCK=tfm`` proves the nine equivalent rows with the rule
 of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``.
-With ``-j2`` on the shared machine the seven proofs took 5 s to 122 s each:
+Every miter is built at ``NCH`` 16 and ``CLK_PER_SAMPLE`` 2, with ``ADC_W`` 14
+and ``ASCAN_DEPTH`` 512 where the unit has them, and the output FIFO at its
+real depth of 512 beats. With ``-j3`` on the shared machine the nine proofs took
+1 s to 31 s each:
 
-====== =========================== ================================================
-Mutant Unit                        Proof
-====== =========================== ================================================
-m06    ``npa_tfm_seq``             full, every output
-m19    ``npa_tfm_out``             full, both abort inputs equal, FIFO of 4 beats
-m20    ``npa_tfm_capture``         full, lanes cut, every output and lane input
-m21    ``npa_tfm_capture_lane``    full, A-scan banks cut
-m24    ``npa_tfm_capture_lane``    full, A-scan banks cut
-m26    ``npa_tfm_capture_lane``    full, A-scan banks cut
-m29    ``npa_tfm_capture_lane``    full, A-scan banks cut
-====== =========================== ================================================
+====== ================================== ==================================================
+Mutant Unit                               Proof
+====== ================================== ==================================================
+m06    ``npa_tfm_seq``                    full, every output
+m18    ``npa_tfm_seq`` and ``npa_tfm_out`` full, the other units and the FIFO RAM cut
+m19    ``npa_tfm_out``                    full, both abort inputs equal, FIFO RAM cut
+m20    ``npa_tfm_capture``                full, lanes cut, every output and lane input
+m21    ``npa_tfm_capture_lane``           full, A-scan banks cut
+m24    ``npa_tfm_capture_lane``           full, A-scan banks cut
+m26    ``npa_tfm_capture_lane``           full, A-scan banks cut
+m28    ``npa_tfm_sum_lane``               full, every output
+m29    ``npa_tfm_capture_lane``           full, A-scan banks cut
+====== ================================== ==================================================
 
 The miter of m19 ties ``proc_abort_i`` and ``frame_abort_i`` together, because
 ``npa_tfm_seq`` drives both from one flop, and the mutant changes only how the
-two are combined. As checks of the miters, m12 against the sequencer miter, m27
-against the capture miter, m30 against the lane miter and m18 against the
-output miter each give a counterexample.
+two are combined. The output FIFO's RAM is cut as in the beamformer's m25
+proof, with its requests compared. The capture lane miter compares the bank
+writes only, because the bank read address depends on shared inputs alone.
 
-Two rows are waived in ``dv/mutants/tfm_waivers.tsv``. m18 removes the done
-pulse that the output unit gives after a frame abort, which only the sequencer
-reads, and the sequencer has left the processing phase by then. m28 adds a loop
-pass in ``npa_tfm_sum_lane`` that reads and writes past its arrays, which the
-simulator runs as the original, while the proof reads the out-of-range accesses
-differently and finds a difference (``MUTANT_PROOF_IDS=m28``).
+m18 removes the done pulse that the output unit gives after a frame abort. The
+output unit alone shows the change at ``done_o``, and the only reader of that
+pulse is the sequencer, which has left the processing phase by then. So m18
+is proved on a miter of the sequencer and the output unit together
+(``npa_tfm_seq_out_miter.sv``), against the pair with the mutated output unit.
+The other units of the engine are cut, and everything they or the engine's
+ports drive into the pair is a free input shared by both pairs. The miter ties
+only what the top ties (``out_shift_i`` is the ``out_shift`` field of the
+settings that the sequencer reads). Every output of the pair and every FIFO RAM
+request is compared in every cycle, except the done pulse, which stays inside
+the pair. This is sound by induction over the cycles, because the rest of the
+engine is the same in both designs and sees equal inputs.
+
+m28 adds a loop pass in ``npa_tfm_sum_lane`` that reads ``window_q`` past its
+end and writes ``near_q`` and ``far_q`` past their two elements. The language
+drops such a write and gives X for such a read, so the simulator runs the
+mutant as the original. Its first proof read the design with a plain
+``prep``, whose address narrowing put the extra write on element 0, and it
+found a difference, so the row was waived. With ``prep -memx`` the write is
+dropped and the row is proved. Under that setting the miter still finds sum
+lane faults that reach an output, including a read and a write past the end of
+an array. Yosys's plain ``synth`` narrows the address in the same way and
+builds the mutant as different hardware, which is one more reason the design
+keeps every index in range.
+
+As checks of the miters, m12 against the sequencer miter, m27 against the
+capture miter, m30 against the lane miter, m18 and m25 against the output
+miter, and m12 and m25 against the pair miter each give a counterexample.
+``dv/mutants/tfm_waivers.tsv`` holds only its header.
 
 Coded transmit beamformer
 -------------------------
