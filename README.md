@@ -312,7 +312,7 @@ CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096.
 | Output stall | no pixel lost at any length | none lost, stalls up to 40,000 cycles in a frame | `make test BLOCK=tfm` (t_tfm_stall_last, tfm_holes_wall) |
 | Line and branch coverage of `rtl/npa_tfm.f` | 90% | 99.2% lines, 99.2% branches, 18 of 18 cover points | `make coverage BLOCK=tfm` |
 | Formal proofs (image memory schedule, register slave, output framing) | proved or bounded, stated depth | 10 of 10: 5 full proofs, 5 reach tasks | `make formal BLOCK=tfm` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 21 killed, 7 proved equivalent, 2 waived | `make mutants BLOCK=tfm`, `make mutant-proofs BLOCK=tfm` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 21 killed, 9 proved equivalent, none waived | `make mutants BLOCK=tfm`, `make mutant-proofs BLOCK=tfm` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +99.0 ps by the synthesis layout estimate (built for 97% of the period), 780,885 cells, 184,238 flops, 192 macros; worst unbuffered -54.2 ps (capture lane DC update) | `make synth BLOCK=tfm` |
 | Layout of the reduced engine (NCH 16, CLK_PER_SAMPLE 2, ADC_W 14, ASCAN_DEPTH 512, NPIX_MAX 4096) and of `npa_tfm_dgen`, `npa_tfm_sum`, `npa_tfm_capture_lane`, `npa_tfm_accum` and `npa_tfm_out` at the default build, at 2,600 ps, `rst_ni` timed as an input in the units | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | all six met; worst setup +143.1 ps (`npa_tfm_dgen`, WC), worst hold +8.9 ps (reduced engine, BC), worst recovery +1,085.6 ps (reduced engine, WC), worst removal +50.8 ps (`npa_tfm_capture_lane`, BC) | `make pnr-check BLOCK=tfm` |
 | Routed netlists equal to their RTL, every x of the RTL required to agree | proved | all six proved: the five units in 6 to 124 s, the reduced engine in 595 s through the copy of its synthesized netlist with true synchronizer flip-flops, which is proved equal to the routed netlist register by register in 51 s | `make pnr-equiv BLOCK=tfm` |
@@ -482,8 +482,7 @@ hang.
   the simulator is too slow for their full-size shots. At the corner build the
   first frame of `t_tfm_delay_extremes` (S = 65,535) cannot reach the capture
   window, so it checks an all-zero image; its second frame lights pixels.
-- Mutants m18 and m28 are waived (`dv/mutants/tfm_waivers.tsv`). The output
-  unit's proofs shrink the FIFO to two beats and replace the square root with a
+- The output unit's proofs shrink the FIFO to two beats and replace the square root with a
   two-stage stand-in, and two of their properties (no READY that depends on a
   VALID of the same cycle, the exact beat count of a frame) run only in the
   proofs.
