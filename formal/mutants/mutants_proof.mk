@@ -96,9 +96,98 @@ $(MUTANT_PROOF_DIR)/%.result: $(MUTANT_PROOF_INPUTS)
 	fi; \
 	grep -q '^PROVED' $@ || touch -d @0 $@
 
-mutant-proofs: $(MUTANT_PROOF_RESULTS)
-	@cat $(MUTANT_PROOF_RESULTS)
+# MITER CHECKS
+# A check shows that a miter tells a faulty copy from the original. Each pair row:proof of
+# MUTANT_PROOF_CHECKS applies the row on top of the proof's own row, to a copy that keeps the
+# proof's module and file name, and runs the proof's script and miter unchanged. Two miters
+# compare two copies of a unit that the proof's row leaves alone (m01_tcg and m01_gain, m19_lane).
+# Their second copy is the module named by NPA_MUTANT, which the check adds to the script with a
+# copy that carries the row alone. Rows come from the block's table, or else from
+# MUTANT_CHECK_TABLE, our own test bugs for units where no row of the table is killed. A check
+# passes only on a counterexample, and a miter script of MUTANT_PROOF_IDS that no check runs
+# fails the target.
+MUTANT_CHECK_TABLE   ?= dv/mutants/miter_checks.tsv
+MUTANT_PROOF_CHECKS  ?= c01:m01 c05:m01_tcg c02:m01_gain c06:m06 c01:m07 c01:m08 m12:m13 m12:m14 m22:m19 \
+                        m30:m19_lane0 c03:m20 c03:m20_weight m17:m25 m24:m27
+mutant_proof_script   = $(if $(findstring _lane,$(1)),$(firstword $(subst _lane, ,$(1)))_lane,$(1))
+mutant_check_script   = $(call mutant_proof_script,$(lastword $(subst :, ,$(1))))
+MUTANT_MITER_SCRIPTS := $(sort $(foreach id,$(MUTANT_PROOF_IDS),\
+                          $(if $(wildcard $(MUTANT_PROOF_SOURCES)/$(id).eqy),,$(call mutant_proof_script,$(id)))))
+MUTANT_CHECK_RUNS    := $(strip $(foreach pair,$(MUTANT_PROOF_CHECKS),\
+                          $(if $(filter $(call mutant_check_script,$(pair)),$(MUTANT_MITER_SCRIPTS)),$(pair))))
+MUTANT_CHECK_RESULTS := $(patsubst %,$(MUTANT_PROOF_DIR)/check_%.result,$(subst :,_,$(MUTANT_CHECK_RUNS)))
+MUTANT_UNCHECKED     := $(filter-out $(foreach pair,$(MUTANT_CHECK_RUNS),$(call mutant_check_script,$(pair))),\
+                          $(MUTANT_MITER_SCRIPTS))
+
+$(MUTANT_PROOF_DIR)/check_%.result: $(MUTANT_PROOF_INPUTS) $(MUTANT_CHECK_TABLE)
+	@stem=$*; row=$${stem%%_*}; proof=$${stem#*_}; base=$${proof%%_*}; \
+	script=$(call mutant_proof_script,$(patsubst $(firstword $(subst _, ,$*))_%,%,$*)); \
+	dir=$(MUTANT_PROOF_DIR)/check_$*; \
+	missed() { echo "MISSED $$row by $$proof ($$1)" > $@; touch -d @0 $@; exit 0; }; \
+	rm -rf $$dir; \
+	mkdir -p $$dir/mutant; \
+	ln -s $(CURDIR)/rtl $$dir/rtl; \
+	ln -s $(CURDIR)/syn/macros $$dir/macros; \
+	ln -s $(CURDIR)/$(MUTANT_PROOF_SOURCES) $$dir/miter; \
+	{ grep '^+' $(RTL_F); grep -v '^+' $(RTL_F); ls syn/macros/*.v | sed 's|^syn/||'; } > $$dir/design.f; \
+	[ -f $(MUTANT_PROOF_SOURCES)/$$script.sby ] || missed "no miter script $$script.sby"; \
+	case $$proof in \
+	  *_lane[0-9]*) \
+	    sed "s/-GLANE=0 /-GLANE=$${proof##*_lane} /" $(MUTANT_PROOF_SOURCES)/$$script.sby > $$dir/$$proof.sby; \
+	    grep -q -- "-GLANE=$${proof##*_lane} " $$dir/$$proof.sby || missed "no lane index in the proof script" ;; \
+	  *) cp $(MUTANT_PROOF_SOURCES)/$$script.sby $$dir/$$proof.sby ;; \
+	esac; \
+	table=$(MUTANT_CHECK_TABLE); \
+	if cut -f1 $(MUTANT_PROOF_TABLE) | grep -qx $$row; then table=$(MUTANT_PROOF_TABLE); fi; \
+	file=$$(awk -F'\t' -v id=$$row '$$1 == id {print $$3}' $$table); \
+	[ -n "$$file" ] || missed "no row $$row in $(MUTANT_PROOF_TABLE) or $(MUTANT_CHECK_TABLE)"; \
+	unit=$$(basename $$file .sv); \
+	if grep -qF " mutant/$${unit}_$$base.sv" $$dir/$$proof.sby; then \
+	  MUTANT_TABLE=$(MUTANT_PROOF_TABLE) MUTANT_EXTRA_TABLE=$$table \
+	    formal/mutants/mutate.sh $$base $$dir/mutant $$row > $$dir/mutate.log 2>&1 \
+	    || missed "the row does not apply on top of $$base, $$dir/mutate.log"; \
+	elif grep -qF " $$file " $$dir/$$proof.sby && ! grep -q -- '-DNPA_MUTANT=' $$dir/$$proof.sby; then \
+	  MUTANT_TABLE=$$table formal/mutants/mutate.sh $$row $$dir/mutant > $$dir/mutate.log 2>&1 \
+	    || missed "the row does not apply, $$dir/mutate.log"; \
+	  sed -i "s|^read_slang |read_slang -DNPA_MUTANT=$${unit}_$$row |; s| $$file | $$file mutant/$${unit}_$$row.sv |" \
+	    $$dir/$$proof.sby; \
+	  grep -qF " mutant/$${unit}_$$row.sv " $$dir/$$proof.sby || missed "the copy is not in the proof script"; \
+	else \
+	  missed "the proof script reads no copy of $$unit"; \
+	fi; \
+	if echo " $(MUTANT_PROOF_INDUCTION) " | grep -qF " $$proof "; then \
+	  (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sby -f -d induction $$proof.sby induction > induction.log 2>&1); \
+	  grep -q 'DONE (PASS' $$dir/induction.log && missed "proved equal, $$dir/induction.log"; \
+	  grep -q 'DONE (FAIL' $$dir/induction.log \
+	    || missed "no answer in $(MUTANT_PROOF_LIMIT) s, induction failed or a tool error, $$dir/induction.log"; \
+	  log=$$dir/induction.log; \
+	else \
+	  constrain=; \
+	  if echo " $(MUTANT_PROOF_CONSTRAINED) " | grep -qF " $$proof "; then constrain='scorr -c -m; '; fi; \
+	  (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sh -c \
+	    "sby -f -d model $$proof.sby model > model.log 2>&1 && \
+	     yosys -q -s $(CURDIR)/formal/mutants/npa_miter_aiger.ys > aiger.log 2>&1 && \
+	     yosys-abc -c 'read_aiger miter.aig; $${constrain}fold; strash; print_stats; dprove -v -T 200' > prove.log 2>&1") \
+	    || missed "no answer in $(MUTANT_PROOF_LIMIT) s or a tool error, $$dir"; \
+	  grep -qE '^(Networks are equivalent|UNSATISFIABLE)' $$dir/prove.log && missed "proved equal, $$dir/prove.log"; \
+	  grep -qi 'not equivalent' $$dir/prove.log || missed "no verdict, $$dir/prove.log"; \
+	  (cd $$dir && timeout $(MUTANT_PROOF_LIMIT) sby -f -d trace $$proof.sby trace > trace.log 2>&1); \
+	  log=$$dir/trace.log; \
+	fi; \
+	cycle=$$(sed -n 's/.*summary: *failed assertion .* step \([0-9][0-9]*\)$$/\1/p' $$log | head -n 1); \
+	if [ -z "$$cycle" ] && [ -f $$dir/prove.log ]; then \
+	  cycle=$$(sed -n 's/.*was asserted in frame \([0-9][0-9]*\).*/\1/p' $$dir/prove.log | head -n 1); \
+	fi; \
+	[ -n "$$cycle" ] || missed "a difference without a counterexample cycle, $$dir"; \
+	echo "CAUGHT $$row by $$proof (cycle $$cycle)" > $@
+
+mutant-proofs: $(MUTANT_PROOF_RESULTS) $(MUTANT_CHECK_RESULTS)
+	@cat $(MUTANT_PROOF_RESULTS) $(MUTANT_CHECK_RESULTS)
+	@for script in $(MUTANT_UNCHECKED); do echo "MISSED $$script.sby (no check runs this miter script)"; done
 	@passed=$$(cat $(MUTANT_PROOF_RESULTS) | grep -c '^PROVED'); \
 	failed=$$(cat $(MUTANT_PROOF_RESULTS) | grep -vc '^PROVED'); \
+	caught=$$(cat $(MUTANT_CHECK_RESULTS) /dev/null | grep -c '^CAUGHT'); \
+	missed=$$(( $$(cat $(MUTANT_CHECK_RESULTS) /dev/null | grep -vc '^CAUGHT') + $(words $(MUTANT_UNCHECKED)) )); \
 	echo "mutant proofs: $$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	echo "miter checks: $$caught caught, $$missed missed"; \
+	test $$failed -eq 0 && test $$missed -eq 0

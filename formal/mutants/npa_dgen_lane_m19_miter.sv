@@ -1,4 +1,11 @@
 // Two copies of one delay generator lane whose data flags differ only while the address stage is idle.
+
+// The miter checks replace the second lane by a faulty copy named in NPA_MUTANT. The proofs leave
+// it unset, so both lanes are the original.
+`ifndef NPA_MUTANT
+`define NPA_MUTANT npa_dgen_lane
+`endif
+
 module npa_dgen_lane_m19_miter
   import npa_pkg::*;
 #(
@@ -101,7 +108,7 @@ module npa_dgen_lane_m19_miter
       .weight_o        (original_weight)
   );
 
-  npa_dgen_lane #(
+  `NPA_MUTANT #(
       .NBEAM    (NBEAM),
       .DLY_DEPTH(DLY_DEPTH),
       .LANE     (LANE)

@@ -1,4 +1,11 @@
 // Two TCG stages, one fed the reset table of npa_regs_shadow and one that of its mutant m01.
+
+// The miter checks replace the second stage by a faulty copy named in NPA_MUTANT. The proofs leave
+// it unset, so both stages are the original.
+`ifndef NPA_MUTANT
+`define NPA_MUTANT npa_post_tcg
+`endif
+
 module npa_post_tcg_m01_miter
   import npa_pkg::*;
   import npa_m01_pkg::*;
@@ -119,7 +126,7 @@ module npa_post_tcg_m01_miter
       .key_o      (original_key)
   );
 
-  npa_post_tcg #(
+  `NPA_MUTANT #(
       .CLK_PER_SAMPLE(CLK_PER_SAMPLE)
   ) u_mutant (
       .clk_i      (clk_i),
