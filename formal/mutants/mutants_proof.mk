@@ -186,8 +186,9 @@ mutant-proofs: $(MUTANT_PROOF_RESULTS) $(MUTANT_CHECK_RESULTS)
 	@for script in $(MUTANT_UNCHECKED); do echo "MISSED $$script.sby (no check runs this miter script)"; done
 	@passed=$$(cat $(MUTANT_PROOF_RESULTS) | grep -c '^PROVED'); \
 	failed=$$(cat $(MUTANT_PROOF_RESULTS) | grep -vc '^PROVED'); \
-	caught=$$(cat $(MUTANT_CHECK_RESULTS) /dev/null | grep -c '^CAUGHT'); \
-	missed=$$(( $$(cat $(MUTANT_CHECK_RESULTS) /dev/null | grep -vc '^CAUGHT') + $(words $(MUTANT_UNCHECKED)) )); \
+	caught=$$(for result in $(MUTANT_CHECK_RESULTS); do cat $$result; done | grep -c '^CAUGHT'); \
+	missed=$$(for result in $(MUTANT_CHECK_RESULTS); do cat $$result; done | grep -vc '^CAUGHT'); \
+	missed=$$(( missed + $(words $(MUTANT_UNCHECKED)) )); \
 	echo "mutant proofs: $$passed passed, $$failed failed"; \
 	echo "miter checks: $$caught caught, $$missed missed"; \
 	test $$failed -eq 0 && test $$missed -eq 0
