@@ -4,6 +4,8 @@
 MUTANT_PROOF_TABLE   := dv/mutants/tfm_mutants.tsv
 MUTANT_PROOF_SOURCES := formal/tfm/mutants
 MUTANT_PROOF_IDS     ?= m06 m19 m20 m21 m24 m26 m28 m29
-MUTANT_PROOF_CHECKS  ?= m08:m06 m25:m19 m27:m20 m30:m21 m30:m24 m30:m26 c04:m28 m30:m29
+
+# Pairs of a row and the proof whose miter it checks
+MUTANT_PROOF_CHECKS  ?= m08:m06 m25:m18 m25:m19 m27:m20 m30:m21 m30:m24 m30:m26 c04:m28 m30:m29
 
 include formal/mutants/mutants_proof.mk
