@@ -12,7 +12,7 @@ trace: smtbmc yices
 
 [script]
 read_slang -DFORMAL -Wno-index-oob -I rtl -DNPA_MUTANT=npa_txc_lawmem_m18 --top npa_txc_lawport_m18_miter --blackboxed-module npa_ram_1rw --blackboxed-module npa_ram_1r1w -F design.f mutant/npa_txc_lawmem_m18.sv miter/npa_txc_lawport_m18_miter.sv
-prep -flatten -top npa_txc_lawport_m18_miter
+prep -memx -flatten -top npa_txc_lawport_m18_miter
 delete t:npa_ram_1rw t:npa_ram_1r1w
 select -assert-none t:npa_ram_*
 connect -set u_original_law.bank_rdata original_bank_rdata
