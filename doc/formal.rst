@@ -476,12 +476,30 @@ pass. A proof script may name an ``.eqy`` file in place of the ``.sby``, and
 eqy then proves the copies equal partition by partition. The transmit
 beamformer uses that for one row.
 
+Every miter is also checked against a faulty copy, so that a miter that
+compares too little, or whose assumptions leave nothing to compare, fails the
+target instead of proving a mutant. A check applies one more row on top of the
+proof's own row, keeps the proof's module and file names, and runs the proof's
+script and miter unchanged. It passes only on a counterexample. The two miters
+that compare two copies of a unit that the proof's row leaves alone
+(``m01_tcg`` and ``m01_gain``, and ``m19_lane``) take their second copy from
+``NPA_MUTANT``, which only the checks set. We use a row of the block's table
+that its test kills wherever one lies in the miter's unit. Otherwise we use one
+of our own deliberate test bugs in ``dv/mutants/miter_checks.tsv``, which serve
+the checks alone (in ``npa_regs_shadow``, ``npa_post_tcg``, ``npa_seq``,
+``npa_adder_tree`` and ``npa_tfm_sum_lane``). The pairs are listed in
+``MUTANT_PROOF_CHECKS`` of each block's make include, and a miter script that no
+check runs counts as missed.
+
 ``make mutant-proofs`` prints one line per mutant (PROVED, DIFFERS or
-UNDECIDED) and ``mutant proofs: N passed, M failed``, and fails on anything but
-PROVED. Each proof has 300 s (``MUTANT_PROOF_LIMIT``) and its PDR step 200 s.
+UNDECIDED) and ``mutant proofs: N passed, M failed``, then ``CAUGHT <row> by
+<proof> (cycle N)`` for each check and ``miter checks: N caught, M missed``, and
+fails on anything but PROVED and CAUGHT. The counterexamples of the checks come
+within 12 cycles, except for m25 against the two TFM miters of the output unit
+(cycles 36 and 43). Each proof has 300 s (``MUTANT_PROOF_LIMIT``) and its PDR step 200 s.
 When ABC finds the networks unequal, SymbiYosys replays the miter for 24 cycles
-and keeps the trace. With ``-j3`` the 29 proofs of the ten mutants took 1 min
-33 s on a busy machine. The work folders are under
+and keeps the trace. With ``-j3`` the 29 proofs of the ten mutants and their
+14 checks took 2 min 14 s on a busy machine. The work folders are under
 ``build/<config>/mutant_proofs``.
 
 Registers without a reset and memory arrays start at zero in both copies, and
@@ -756,7 +774,7 @@ of the beamformer's proofs above and the miters in ``formal/tfm/mutants/``.
 Every miter is built at ``NCH`` 16 and ``CLK_PER_SAMPLE`` 2, with ``ADC_W`` 14
 and ``ASCAN_DEPTH`` 512 where the unit has them, and the output FIFO at its
 real depth of 512 beats. With ``-j3`` on the shared machine the nine proofs took
-1 s to 31 s each:
+1 s to 31 s each, and the whole target with its nine checks 2 min 4 s:
 
 ====== ================================== ==================================================
 Mutant Unit                               Proof
@@ -803,10 +821,11 @@ an array. Yosys's plain ``synth`` narrows the address in the same way and
 builds the mutant as different hardware, which is one more reason the design
 keeps every index in range.
 
-As checks of the miters, m12 against the sequencer miter, m27 against the
-capture miter, m30 against the lane miter, m18 and m25 against the output
-miter, and m12 and m25 against the pair miter each give a counterexample.
-``dv/mutants/tfm_waivers.tsv`` holds only its header.
+The checks of the miters are m08 against the sequencer miter, m25 against the
+output miter and the pair miter, m27 against the capture miter, m30 against the
+lane miter and c04 against the sum lane miter. By hand, m12 in the sequencer
+also gives a counterexample against the pair miter. ``dv/mutants/tfm_waivers.tsv``
+holds only its header.
 
 Coded transmit beamformer
 -------------------------
@@ -917,27 +936,55 @@ kills m05, m08 and m27, which break the read-ahead, the law step at the last
 element and the read of the law memory. m13 is killed by ``t_txc_regs`` and m21
 by ``t_txc_abort_play``, which are now in their rows.
 
-The last run, ``make mutants BLOCK=txc TXC_MUTANT_JOBS=2`` under ``taskset -c
-2-3``, took 2 min 49 s and gave 25 killed, 2 waived and 3 survivors, so the
-target failed. m07 replaces ``>`` by ``>=`` in a maximum and is proved
-equivalent by ``make mutant-proofs BLOCK=txc`` (eqy with its ``sby`` strategy,
-every partition proved by induction, ``formal/txc/mutants/m07.eqy``), which
-took 3 min 51 s under ``taskset -c 4-7`` on the shared machine. The row is in
-``dv/mutants/txc_proved.tsv``. m03 and m20
-cannot be killed (a third table copy whose read data go nowhere, and
-``ph_q + 2`` in place of ``ph_q - 2`` in two bits), but their equivalence checks
-split the units into about 2,400 and 1,800 partitions and did not finish, so
-both are listed in ``dv/known_issues.tsv``. A miter proved by ABC, as for the
-TFM rows, should close them.
+The five survivors of those runs are proved or waived. ``make mutants
+BLOCK=txc TXC_MUTANT_JOBS=3`` now gives 25 killed, 4 proved equivalent and 1
+waived, in 9 s. ``make mutant-proofs BLOCK=txc`` proves the four rows:
 
-With m07 in the proved table and m03 and m20 listed, the run after the last
-merge gave 25 killed, 1 proved equivalent, 2 waived and 2 known issues, and the
-target passed (1 min 20 s with two jobs under ``taskset -c 4-7``).
+====== ==================== ======================================= ==========================================
+Mutant Unit                 Proof                                   Parameters
+====== ==================== ======================================= ==========================================
+m03    ``npa_txc_regs_mem`` full, sequence tables cut               NCH 16, DAC_W 12, WAVE_DEPTH 256, NLAW 32
+m06    ``npa_txc_regs_mem`` full, sequence tables cut               NCH 16, DAC_W 12, WAVE_DEPTH 256, NLAW 32
+m07    ``npa_txc_seq``      eqy, every partition by induction       NCH 16, NLAW 32, CLK_PER_SAMPLE 2
+m20    ``npa_txc_chan``     full, waveform memory cut               DAC_W 12, WAVE_DEPTH 256
+====== ==================== ======================================= ==========================================
 
-Two rows are waived in ``dv/mutants/txc_waivers.tsv``. m06 changes the reset
-value of a read select that every read loads before its data are used. m18
-grants the law memory's register port without a request or against the fetch,
-which the register decode never lets happen at the block's ports.
+m07 replaces ``>`` by ``>=`` in a maximum, and eqy with its ``sby`` strategy
+proves every partition (``formal/txc/mutants/m07.eqy``, 32 s). The other three
+use the rule of the beamformer's proofs. m03 and m20 had eqy scripts first,
+which split their units into about 2,400 and 1,800 partitions and did not
+finish, so both were listed as known issues until the miters proved them.
+
+- m20 writes ``ph_q + 2`` in place of ``ph_q - 2`` for the sample slot, and
+  the two are equal in two bits. The miter of ``npa_txc_chan`` removes the
+  waveform memory, feeds the read data of both copies from one free input and
+  compares the memory requests (enable, and write enable and address while
+  enabled) with every output. ABC's register correspondence closes it in 5 s.
+- m03 builds a third sequence table whose read data go to an element of
+  ``table_rdata`` that does not exist. read_slang connects that port to a dummy
+  net, so the data are dropped as the language defines, and the third table is
+  removed as dead logic. The miter of ``npa_txc_regs_mem`` removes the read
+  register of each table, gives both copies one free input per table and
+  compares the requests at the tables' ports.
+- m06 resets the read select of the sequence table to 1. The same miter proves
+  it by one induction step after register correspondence, because the select
+  is loaded in every cycle that starts a read and its data are used only from
+  the next cycle.
+
+m18 is the one waived row (``dv/mutants/txc_waivers.tsv``). It grants the
+register port of the law memory in every cycle in which the fetch leaves the
+bank free, and the data that port returns load the copy that ``LAW_DATA``
+reads. After a reset the original copy holds 0 until the first access to
+``LAW_ADDR`` or ``LAW_DATA`` refreshes it, while the mutant copy takes the entry
+of law 0, element 0 at once. The miter of the register file, the law memory and
+the fetch (``npa_txc_lawport_m18_miter.sv``, ``make mutant-proofs BLOCK=txc
+MUTANT_PROOF_IDS=m18``), with one law memory model whose contents start free,
+finds this difference in the third cycle. The interface leaves the law memory
+undefined after a reset, so no test can expect either value and no proof can
+pass. The waiver first said that no port shows the change, which the miter
+disproved. That the fetch holds off a refresh only for a bank that
+``LAW_DATA`` refuses anyway rests on reading the RTL and is not proved. A
+bounded run with that assumption found no other difference in 10 cycles.
 
 History of the mutant tables
 ----------------------------
@@ -970,8 +1017,11 @@ What did change is listed below.
   run left ten survivors, listed as known issues. Eight were proved, and m01
   and m19 were waived until their split proofs passed. TFM m22 was a known
   issue until ``t_tfm_abort_process`` killed it. Transmit m03 and m20 were
-  known issues and m06 a waiver until their miters proved them, and TFM m28
-  was waived until its proof read out-of-range accesses as the language does.
+  known issues and m06 a waiver until their miters proved them. TFM m28 was
+  waived until its proof read out-of-range accesses as the language does, and
+  TFM m18 until the miter of the sequencer and the output unit proved it.
+  Transmit m18 is still waived, and its reason was rewritten when its miter
+  found the difference after a reset that the first reason ruled out.
 
 ``make mutants`` now counts every row of the table and prints, for each block,
 ``mutants of the <block> (<table>, 30 rows): ...`` with the killed, proved,
