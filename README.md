@@ -334,7 +334,7 @@ WAVE_DEPTH 256, NWAVE 2, NLAW 32, CLK_PER_SAMPLE 2.
 | Every enable low and every word zero after an abort's action | within two cycles | proved at DAC_W 8 and WAVE_DEPTH 256; aborts in setup, strobe wait and play equal to the model | `make formal BLOCK=txc` (npa_txc_chan-dac8), `make test BLOCK=txc` (t_txc_abort_*) |
 | Line and branch coverage of `rtl/npa_txc.f` at NCH 16, NLAW 32, WAVE_DEPTH 256, NWAVE 2, CLK_PER_SAMPLE 2 | 90% | 99.4% lines, 98.9% branches, 21 of 21 test-plan cover points, 8 of 9 RTL cover properties | `make coverage BLOCK=txc` |
 | Formal proofs (sweep order, every entry used once, every trigger accepted once, counted or held, abort bound) | proved or bounded, stated depth | 4 of 4: 2 full proofs, 2 reach tasks at depths 30 and 24 | `make formal BLOCK=txc` |
-| Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 1 proved equivalent, 2 waived, 2 neither killed nor proved (see Known issues) | `make mutants BLOCK=txc`, `make mutant-proofs BLOCK=txc` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants BLOCK=txc`, `make mutant-proofs BLOCK=txc` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +84.8 ps by the synthesis layout estimate (built for 97% of the period), 281,240 cells, 42,450 flops, 96 macros; worst unbuffered -227.7 ps in the element interpolators | `make synth BLOCK=txc` |
 
 `doc/synthesis.rst`, `doc/layout.rst`, `doc/coverage.rst`, `doc/formal.rst`,
@@ -514,9 +514,12 @@ hang.
   the two descriptors of the throughput test's Golay pair point at the same
   samples. The sweep keeps the entries, selects and timing of a Golay pair,
   and the sweep harness runs real Golay pairs of shorter codes.
-- Mutants m03 and m20 (`dv/mutants/txc_mutants.tsv`) are neither killed nor
-  proved: both are equivalent by reading, and their equivalence proofs did not
-  finish (about 2,400 and 1,800 partitions). m06 and m18 are waived
-  (`dv/mutants/txc_waivers.tsv`).
+- After a reset, a read of `LAW_DATA` before any access to `LAW_ADDR` or
+  `LAW_DATA` returns 0, the reset value of the port's copy, while the C++ model
+  returns the law memory's entry. The interface leaves the memories undefined
+  after a reset and does not say what the copy holds until its first refresh,
+  so no test reads the port there. By reading the RTL, `SEQ_DATA` and
+  `WAVE_DATA` behave the same way. This difference is what keeps mutant m18
+  waived (`dv/mutants/txc_waivers.tsv`).
 - The cover property `wave_write_waits_c` is not reached and may not be
   reachable from the ports.
