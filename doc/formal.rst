@@ -496,9 +496,9 @@ UNDECIDED) and ``mutant proofs: N passed, M failed``, then ``CAUGHT <row> by
 <proof> (cycle N)`` for each check and ``miter checks: N caught, M missed``, and
 fails on anything but PROVED and CAUGHT. The counterexamples of the checks come
 within 12 cycles, except for m25 against the two TFM miters of the output unit
-(cycles 36 and 43). Each proof has 300 s (``MUTANT_PROOF_LIMIT``) and its PDR step 200 s.
-When ABC finds the networks unequal, SymbiYosys replays the miter for 24 cycles
-and keeps the trace. With ``-j3`` the 29 proofs of the ten mutants and their
+(cycles 36 and 43). Each proof has 300 s (``MUTANT_PROOF_LIMIT``, 900 s for the
+transmit block) and its PDR step 200 s. When ABC finds the networks unequal,
+SymbiYosys replays the miter for 24 cycles and keeps the trace. With ``-j3`` the 29 proofs of the ten mutants and their
 14 checks took 2 min 14 s on a busy machine. The work folders are under
 ``build/<config>/mutant_proofs``.
 
