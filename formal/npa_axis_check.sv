@@ -64,7 +64,14 @@ module npa_axis_check
     end
   end
 `else
-  `NPA_ASSERT(axis_reset_quiet, in_reset |-> !tvalid_i, clk_i, 1'b1)
+  // The first edge of a run is not checked. In simulation a reset that is low from time zero
+  // gives the flops behind the synchronizer no falling edge, so from a random start state
+  // they keep their start values until that edge. In silicon the clear acts on the level.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  `NPA_ASSERT(axis_reset_quiet, in_reset |-> !tvalid_i, clk_i, started_q)
   `NPA_ASSERT(axis_hold, held_q |-> tvalid_i && same_beat)
 `endif
 
