@@ -41,12 +41,15 @@ $(COV_VL_BIN): $(TB_F) $(TB_SOURCES) $(TB_INCLUDES) $(COV_C_SOURCES) $(COV_C_HEA
 
 coverage-build: $(COV_VL_BIN)
 
-# A run that fails leaves no data behind, so that it cannot add to the figures.
+# A run that fails leaves no data behind, so that it cannot add to the figures. A failed
+# assertion does not stop the run under the raised error limit, so an error line in the log
+# fails it too.
 $(COV_RUN)/%.result: $(COV_VL_BIN) coverage-always
 	@mkdir -p $(@D)
 	@rm -f $(@D)/$*.dat
 	@if timeout $(TB_TIME_LIMIT) $(COV_VL_BIN) $(call TB_VL_RUN,$*) +verilator+coverage+file+$(@D)/$*.dat \
-	    > $(@D)/$*.log 2>&1 && grep -q "PASS $* seed" $(@D)/$*.log && [ -s $(@D)/$*.dat ]; then \
+	    > $(@D)/$*.log 2>&1 && grep -q "PASS $* seed" $(@D)/$*.log && ! grep -q '%Error' $(@D)/$*.log \
+	    && [ -s $(@D)/$*.dat ]; then \
 	  echo "PASS $*" > $@; \
 	else \
 	  rm -f $(@D)/$*.dat; \
