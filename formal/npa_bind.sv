@@ -52,3 +52,13 @@ bind npa_gate npa_gate_queue_check #(
     .res_i        (res),
     .mark_i       (1'b1)
 );
+
+// The TCG stage reads the active table that the register file's commit replaces, so the
+// checker takes the commit strobe and the stage input from inside the top.
+bind npa_top npa_tcg_frame_check u_tcg_frame_check (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_n),
+    .commit_i(u_regs.commit_apply),
+    .valid_i (u_post.u_tcg.valid_i),
+    .tag_i   (u_post.u_tcg.tag_i)
+);
