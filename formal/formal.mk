@@ -8,7 +8,8 @@ FORMAL_PROOFS := npa_fifo-flop2 npa_fifo-flop3 npa_fifo-ram4 npa_fifo-ram5 \
                  npa_post-beam1_frame npa_post-beam1_account npa_post-beam2_frame \
                  npa_post-beam2_account npa_post-beam1_reach npa_post-beam1_trunc npa_post-beam1_lost \
                  npa_gate-beam1 npa_gate-beam2 npa_gate-beam1_reach npa_gate-beam2_reach \
-                 npa_gate-beam1_abort
+                 npa_gate-beam1_abort npa_post_commit-beam1 npa_post_commit-beam2 \
+                 npa_post_commit-beam1_reach
 FORMAL_LIMIT  ?= 1200
 FORMAL_INPUTS := $(wildcard formal/*.sv formal/*.sby) $(shell cat $(RTL_F) | grep -v '^+') \
                  $(MACRO_MODELS)

@@ -6,7 +6,8 @@ module npa_post_formal
     parameter int unsigned CLK_PER_SAMPLE = 2,
     parameter int unsigned MAX_LEN        = 6,   // longest record in the proof, samples
     parameter int unsigned PROGRESS_LAT   = 24,
-    parameter int unsigned ENV_LAT        = 20
+    parameter int unsigned ENV_LAT        = 20,
+    parameter bit          COMMIT         = 1'b0  // settings commits on an idle unit
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,6 +25,7 @@ module npa_post_formal
     input slot_tag_t                     marker_tag_i,
     input logic        [BeamSampleW-1:0] beam_i,
     input logic        [      WsumW-1:0] beam_wsum_i,
+    input logic                          commit_i,
 
     // SETTINGS AND COEFFICIENTS
     input settings_t                                             settings_i,
@@ -53,12 +55,20 @@ module npa_post_formal
   end
 
   // SETTINGS AND DESCRIPTORS
-  // Settings change only by a commit on an idle pipeline, so they are held for the whole run.
-  // Descriptor fields are passed on bit by bit, so one free bit of LAW and ENTRY is enough
-  // to tell the marked descriptor from the others.
+  // Settings change only by a commit on an idle pipeline. Without COMMIT they are held for
+  // the whole run, and with it a commit may come in any cycle in which the unit is idle and
+  // the new settings apply from the next cycle. Descriptor fields are passed on bit by bit,
+  // so one free bit of LAW and ENTRY is enough to tell the marked descriptor from the others.
   settings_t settings_q;
+  logic      commit;
+  logic      commit_q;
 
-  always_ff @(posedge clk_i) settings_q <= settings_i;
+  assign commit = COMMIT && commit_i;
+
+  always_ff @(posedge clk_i) begin
+    settings_q <= settings_i;
+    commit_q   <= commit;
+  end
 
   always_comb begin
     assume (settings_i.rec_len >= 15'd1 && settings_i.rec_len <= 15'(MAX_LEN));
@@ -66,7 +76,7 @@ module npa_post_formal
     assume (int'(mark_beam_i) < NBEAM);
     for (int b = 0; b < MaxNbeam; b++) assume (desc_i.law[b][LawW-1:1] == '0);
     assume (desc_i.entry[15:1] == '0);
-    if (!first_q) assume (settings_i == settings_q);
+    if (!first_q && !commit_q) assume (settings_i == settings_q);
   end
 
   // UNIT OUTPUTS
@@ -246,31 +256,49 @@ module npa_post_formal
       .ev_lost_o     (ev_lost)
   );
 
-  // CHECKER
-  npa_rec_check #(
-      .NBEAM       (NBEAM),
-      .PROGRESS_LAT(PROGRESS_LAT),
-      .ENV_LAT     (ENV_LAT)
-  ) u_check (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .settings_i    (settings_i),
-      .desc_valid_i  (push),
-      .desc_i        (desc_i),
-      .beam_valid_i  (slot_valid),
-      .beam_tag_i    (slot_tag),
-      .env_valid_o   (env_valid),
-      .env_tag_o     (env_tag),
-      .m_rec_tdata_o (rec_tdata),
-      .m_rec_tuser_o (rec_tuser),
-      .m_rec_tlast_o (rec_tlast),
-      .m_rec_tvalid_o(rec_tvalid),
-      .m_rec_tready_i(m_rec_tready_i),
-      .ev_trunc_o    (ev_trunc),
-      .ev_lost_o     (ev_lost),
-      .mark_i        (mark_i),
-      .mark_beam_i   (mark_beam_i)
-  );
+  // CHECKERS
+  // Without COMMIT the harness checks the record framing at the ports. With it, it checks
+  // that after a reset or a commit the next data slot at the TCG stage opens a record. The
+  // register file applies a commit only while npa_post and npa_gate are both idle, and only
+  // the first of these is required here.
+  if (COMMIT) begin : g_tcg_check
+    always_comb begin
+      if (commit_i) assume (rst_ni && idle);
+    end
+
+    npa_tcg_frame_check u_check (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .commit_i(commit),
+        .valid_i (u_dut.u_tcg.valid_i),
+        .tag_i   (u_dut.u_tcg.tag_i)
+    );
+  end else begin : g_rec_check
+    npa_rec_check #(
+        .NBEAM       (NBEAM),
+        .PROGRESS_LAT(PROGRESS_LAT),
+        .ENV_LAT     (ENV_LAT)
+    ) u_check (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .settings_i    (settings_i),
+        .desc_valid_i  (push),
+        .desc_i        (desc_i),
+        .beam_valid_i  (slot_valid),
+        .beam_tag_i    (slot_tag),
+        .env_valid_o   (env_valid),
+        .env_tag_o     (env_tag),
+        .m_rec_tdata_o (rec_tdata),
+        .m_rec_tuser_o (rec_tuser),
+        .m_rec_tlast_o (rec_tlast),
+        .m_rec_tvalid_o(rec_tvalid),
+        .m_rec_tready_i(m_rec_tready_i),
+        .ev_trunc_o    (ev_trunc),
+        .ev_lost_o     (ev_lost),
+        .mark_i        (mark_i),
+        .mark_beam_i   (mark_beam_i)
+    );
+  end
 
   logic unused_outputs;
   assign unused_outputs = ^{env_gained, env_ungained, env_trunc, idle};
