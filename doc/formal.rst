@@ -39,31 +39,34 @@ shared with other jobs (load 35 to 50) the whole run took 12 to 15 minutes, and
 a task can then reach the 900 s limit. With the ``npa_gate`` proofs added, the
 whole run took 11 min 14 s with ``-j8`` at a load of 15 to 40.
 
-========================== ====================================== ================== =====
-Proof                      Unit and size                          Kind               Time
-========================== ====================================== ================== =====
-``npa_fifo-flop2``         ``npa_fifo``, flops, depth 2, width 4  full proof (PDR)   1 s
-``npa_fifo-flop3``         ``npa_fifo``, flops, depth 3, width 4  full proof (PDR)   1 s
-``npa_fifo-ram4``          ``npa_fifo``, RAM, depth 4, width 4    full proof (PDR)   1 s
-``npa_fifo-ram5``          ``npa_fifo``, RAM, depth 5, width 4    full proof (PDR)   3 s
-``npa_top-axil``           ``npa_top``, register port             bounded, depth 40  150 s
-``npa_top-stream``         ``npa_top``, both streams              bounded, depth 40  135 s
-``npa_top-stream_reach``   ``npa_top``, a record beat with TLAST  reached            85 s
-``npa_top-shot``           ``npa_top``, first shot after an arm   bounded, depth 128 220 s
-``npa_top-shot_reach``     ``npa_top``, the fire pulse            reached            160 s
-``npa_post-beam1_frame``   ``npa_post``, ``NBEAM`` 1, framing     bounded, depth 36  176 s
-``npa_post-beam1_account`` ``npa_post``, ``NBEAM`` 1, accounting  bounded, depth 32  263 s
-``npa_post-beam2_frame``   ``npa_post``, ``NBEAM`` 2, framing     bounded, depth 32  122 s
-``npa_post-beam2_account`` ``npa_post``, ``NBEAM`` 2, accounting  bounded, depth 28  44 s
-``npa_post-beam1_reach``   ``npa_post``, a whole closing beat     reached            4 s
-``npa_post-beam1_trunc``   ``npa_post``, a truncated closing beat reached            6 s
-``npa_post-beam1_lost``    ``npa_post``, a lost record reported   reached            5 s
-``npa_gate-beam1``         ``npa_gate``, ``NBEAM`` 1, queue       full proof (PDR)   11 s
-``npa_gate-beam2``         ``npa_gate``, ``NBEAM`` 2, queue       full proof (PDR)   28 s
-``npa_gate-beam1_reach``   ``npa_gate``, a popped descriptor      reached            1 s
-``npa_gate-beam2_reach``   ``npa_gate``, the same at ``NBEAM`` 2  reached            1 s
-``npa_gate-beam1_abort``   ``npa_gate``, a record closed by abort reached            1 s
-========================== ====================================== ================== =====
+=============================== ================================================ ================== =====
+Proof                           Unit and size                                    Kind               Time
+=============================== ================================================ ================== =====
+``npa_fifo-flop2``              ``npa_fifo``, flops, depth 2, width 4            full proof (PDR)   1 s
+``npa_fifo-flop3``              ``npa_fifo``, flops, depth 3, width 4            full proof (PDR)   1 s
+``npa_fifo-ram4``               ``npa_fifo``, RAM, depth 4, width 4              full proof (PDR)   1 s
+``npa_fifo-ram5``               ``npa_fifo``, RAM, depth 5, width 4              full proof (PDR)   3 s
+``npa_top-axil``                ``npa_top``, register port                       bounded, depth 40  150 s
+``npa_top-stream``              ``npa_top``, both streams                        bounded, depth 40  135 s
+``npa_top-stream_reach``        ``npa_top``, a record beat with TLAST            reached            85 s
+``npa_top-shot``                ``npa_top``, first shot after an arm             bounded, depth 128 220 s
+``npa_top-shot_reach``          ``npa_top``, the fire pulse                      reached            160 s
+``npa_post-beam1_frame``        ``npa_post``, ``NBEAM`` 1, framing               bounded, depth 36  176 s
+``npa_post-beam1_account``      ``npa_post``, ``NBEAM`` 1, accounting            bounded, depth 32  263 s
+``npa_post-beam2_frame``        ``npa_post``, ``NBEAM`` 2, framing               bounded, depth 32  122 s
+``npa_post-beam2_account``      ``npa_post``, ``NBEAM`` 2, accounting            bounded, depth 28  44 s
+``npa_post-beam1_reach``        ``npa_post``, a whole closing beat               reached            4 s
+``npa_post-beam1_trunc``        ``npa_post``, a truncated closing beat           reached            6 s
+``npa_post-beam1_lost``         ``npa_post``, a lost record reported             reached            5 s
+``npa_gate-beam1``              ``npa_gate``, ``NBEAM`` 1, queue                 full proof (PDR)   11 s
+``npa_gate-beam2``              ``npa_gate``, ``NBEAM`` 2, queue                 full proof (PDR)   28 s
+``npa_gate-beam1_reach``        ``npa_gate``, a popped descriptor                reached            1 s
+``npa_gate-beam2_reach``        ``npa_gate``, the same at ``NBEAM`` 2            reached            1 s
+``npa_gate-beam1_abort``        ``npa_gate``, a record closed by abort           reached            1 s
+``npa_post_commit-beam1``       ``npa_post``, ``NBEAM`` 1, TCG framing           bounded, depth 64  77 s
+``npa_post_commit-beam2``       ``npa_post``, ``NBEAM`` 2, TCG framing           bounded, depth 64  230 s
+``npa_post_commit-beam1_reach`` ``npa_post``, a commit and the next record start reached            16 s
+=============================== ================================================ ================== =====
 
 The ``reach`` tasks, and ``trunc`` and ``lost``, assert that their event never
 happens and expect a counterexample. They show that the bounded proofs reach a
@@ -582,6 +585,22 @@ assertion (a gained envelope that is never 5) fails under the constraints of
 mutant reset table with a different gain at point 0 fails the base case of
 ``m01_tcg`` in the fourth cycle.
 
+The record framing that ``m01_tcg`` and ``m01_gain`` assume is checked in the
+real design by ``npa_tcg_frame_check``. After a reset or a settings commit, the
+next data slot at the input of ``npa_post_tcg`` must have ``first`` set, and a
+commit in the cycle of that slot counts as ahead of it, as in the miter. The
+testbench binds the checker into ``npa_top``, where it reads the register
+file's commit strobe and the TCG stage's ``valid_i`` and ``tag_i``, so every
+top-level test checks the assumption against the real sequencer and echo
+processing. ``npa_post_commit-beam1`` and ``npa_post_commit-beam2`` prove both
+properties to depth 64 at ``NBEAM`` 1 and 2, with a free commit allowed only
+while ``npa_post`` is idle, which is weaker than the real condition (the gate
+unit idle and a sequencer boundary too). The reach task finds a record start,
+a commit and the next data slot at the TCG stage at step 31. A full proof with
+PDR did not finish in 15 minutes, and the proofs take from the harness that
+every record enters ``npa_post`` with its first slot. A checker fault that
+clears ``first`` after a commit fails five top-level tests in both simulators.
+
 ====== ==================== =========== ===================================== ==============================
 Mutant Unit                 Result      Proof                                 Parameters
 ====== ==================== =========== ===================================== ==============================
@@ -776,19 +795,19 @@ and ``ASCAN_DEPTH`` 512 where the unit has them, and the output FIFO at its
 real depth of 512 beats. With ``-j3`` on the shared machine the nine proofs took
 1 s to 31 s each, and the whole target with its nine checks 2 min 4 s:
 
-====== ================================== ==================================================
-Mutant Unit                               Proof
-====== ================================== ==================================================
-m06    ``npa_tfm_seq``                    full, every output
-m18    ``npa_tfm_seq`` and ``npa_tfm_out`` full, the other units and the FIFO RAM cut
-m19    ``npa_tfm_out``                    full, both abort inputs equal, FIFO RAM cut
-m20    ``npa_tfm_capture``                full, lanes cut, every output and lane input
-m21    ``npa_tfm_capture_lane``           full, A-scan banks cut
-m24    ``npa_tfm_capture_lane``           full, A-scan banks cut
-m26    ``npa_tfm_capture_lane``           full, A-scan banks cut
-m28    ``npa_tfm_sum_lane``               full, every output
-m29    ``npa_tfm_capture_lane``           full, A-scan banks cut
-====== ================================== ==================================================
+====== ==================================== ==================================================
+Mutant Unit                                 Proof
+====== ==================================== ==================================================
+m06    ``npa_tfm_seq``                      full, every output
+m18    ``npa_tfm_seq`` and ``npa_tfm_out``  full, the other units and the FIFO RAM cut
+m19    ``npa_tfm_out``                      full, both abort inputs equal, FIFO RAM cut
+m20    ``npa_tfm_capture``                  full, lanes cut, every output and lane input
+m21    ``npa_tfm_capture_lane``             full, A-scan banks cut
+m24    ``npa_tfm_capture_lane``             full, A-scan banks cut
+m26    ``npa_tfm_capture_lane``             full, A-scan banks cut
+m28    ``npa_tfm_sum_lane``                 full, every output
+m29    ``npa_tfm_capture_lane``             full, A-scan banks cut
+====== ==================================== ==================================================
 
 The miter of m19 ties ``proc_abort_i`` and ``frame_abort_i`` together, because
 ``npa_tfm_seq`` drives both from one flop, and the mutant changes only how the
