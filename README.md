@@ -286,7 +286,7 @@ NLAW 256) unless the row says otherwise.
 | Gate result posted after the record's last sample, fit span 8 | 256 cycles | 166 cycles worst | `make test` (t_gate_latency) |
 | Output stall without data loss | 2,048 cycles | none lost | `make test` (t_stall) |
 | Line and branch coverage of `rtl/npa.f` | 90% | 99.3% lines, 99.4% branches, 58 of 59 cover points (`row_lost_c` listed under Known issues) | `make coverage` |
-| Formal proofs (FIFO order, register port, streams, shot timing, record framing through the echo processing, gate descriptor queue) | proved or bounded, stated depth | 6 full proofs, 7 bounded at depths 28 to 128, 8 reach tasks | `make formal` |
+| Formal proofs (FIFO order, register port, streams, shot timing, record framing through the echo processing, record start at the TCG stage after a commit, gate descriptor queue) | proved or bounded, stated depth | 6 full proofs, 9 bounded at depths 28 to 128, 9 reach tasks | `make formal` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 20 killed, 10 proved equivalent, none waived | `make mutants`, `make mutant-proofs` |
 | Synthesis at 384 MHz, slow corner | no negative slack | +82.0 ps by the synthesis layout estimate (built for 97% of the period), 824,730 cells, 162,380 flops, 538 macros | `make synth` |
 | Delay RAM macros at DLY_DEPTH 512 | no delay RAM in flops | 128 macros, two per lane, +116.7 ps by the estimate, 818,445 cells, 410 macros | `make synth DLY_DEPTH=512` |
