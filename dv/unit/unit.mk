@@ -85,10 +85,13 @@ $(DGEN_TB_BUILD)/%/sim.result: $(DGEN_TB_DEPS) unit-always
 $(foreach config,$(DGEN_TB_CONFIGS),\
   $(eval $(DGEN_TB_BUILD)/$(config)/verilator.result: $(call DGEN_TB_VL_BIN,$(config))))
 
+# Under the raised error limit Verilator goes on past a failed assertion and still exits
+# with 0, so a run also fails on any error line in its log.
 $(DGEN_TB_BUILD)/%/verilator.result: unit-always
 	@mkdir -p $(@D)
 	@if [ -x $(call DGEN_TB_VL_BIN,$*) ] && timeout $(UNIT_TIME_LIMIT) $(call DGEN_TB_VL_BIN,$*) $(call DGEN_TB_VL_RUN,$*) \
-	    > $(@D)/verilator.log 2>&1 && grep -q "dgen: PASSED" $(@D)/verilator.log; then \
+	    > $(@D)/verilator.log 2>&1 && grep -q "dgen: PASSED" $(@D)/verilator.log \
+	    && ! grep -q '%Error' $(@D)/verilator.log; then \
 	  echo "PASS dgen verilator $(call DGEN_TB_PARAMS,$*)" > $@; \
 	else \
 	  echo "FAIL dgen verilator $(call DGEN_TB_PARAMS,$*) (log $(@D)/verilator.log)" > $@; \

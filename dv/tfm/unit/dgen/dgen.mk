@@ -67,10 +67,13 @@ $(TFM_DGEN_BUILD)/%/sim.result: $(TFM_DGEN_DEPS) tfm-dgen-always
 $(foreach config,$(TFM_DGEN_CONFIGS),\
   $(eval $(TFM_DGEN_BUILD)/$(config)/verilator.result: $(call TFM_DGEN_VL_BIN,$(config))))
 
+# Under the raised error limit Verilator goes on past a failed assertion and still exits
+# with 0, so a run also fails on any error line in its log.
 $(TFM_DGEN_BUILD)/%/verilator.result: tfm-dgen-always
 	@mkdir -p $(@D)
 	@if [ -x $(call TFM_DGEN_VL_BIN,$*) ] && timeout $(TFM_DGEN_TIME) $(call TFM_DGEN_VL_BIN,$*) $(call TFM_DGEN_VL_RUN,$*) \
-	    > $(@D)/verilator.log 2>&1 && grep -q "tfm dgen: PASSED" $(@D)/verilator.log; then \
+	    > $(@D)/verilator.log 2>&1 && grep -q "tfm dgen: PASSED" $(@D)/verilator.log \
+	    && ! grep -q '%Error' $(@D)/verilator.log; then \
 	  echo "PASS tfm dgen verilator $* $(call TFM_DGEN_PARAMS,$*)" > $@; \
 	else \
 	  echo "FAIL tfm dgen verilator $* $(call TFM_DGEN_PARAMS,$*) (log $(@D)/verilator.log)" > $@; \

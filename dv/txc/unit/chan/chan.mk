@@ -57,9 +57,12 @@ $(TXC_CHAN_BUILD)/%/sim.result: $(TXC_CHAN_DEPS) txc-chan-always
 	  echo "FAIL txc chan simulator $* $(call TXC_CHAN_PARAMS,$*) (log $(@D)/sim.log)" > $@; \
 	fi
 
+# Under the raised error limit Verilator goes on past a failed assertion and still exits
+# with 0, so a run also fails on any error line in its log.
 $(TXC_CHAN_BUILD)/%/verilator.result: $(TXC_CHAN_BUILD)/%/verilator/V$(TXC_CHAN_TOP) txc-chan-always
 	@if [ -x $< ] && timeout $(TXC_CHAN_TIME) $< $(call TXC_CHAN_VL_RUN,$*) \
-	    > $(@D)/verilator.log 2>&1 && grep -q "txc chan: PASSED" $(@D)/verilator.log; then \
+	    > $(@D)/verilator.log 2>&1 && grep -q "txc chan: PASSED" $(@D)/verilator.log \
+	    && ! grep -q '%Error' $(@D)/verilator.log; then \
 	  echo "PASS txc chan verilator $* $(call TXC_CHAN_PARAMS,$*)" > $@; \
 	else \
 	  echo "FAIL txc chan verilator $* $(call TXC_CHAN_PARAMS,$*) (log $(@D)/verilator.log)" > $@; \

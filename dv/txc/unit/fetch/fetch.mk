@@ -57,9 +57,12 @@ $(TXC_FETCH_BUILD)/%/sim.result: $(TXC_FETCH_DEPS) txc-fetch-always
 	  echo "FAIL txc fetch simulator $* $(call TXC_FETCH_PARAMS,$*) (log $(@D)/sim.log)" > $@; \
 	fi
 
+# Under the raised error limit Verilator goes on past a failed assertion and still exits
+# with 0, so a run also fails on any error line in its log.
 $(TXC_FETCH_BUILD)/%/verilator.result: $(TXC_FETCH_BUILD)/%/verilator/V$(TXC_FETCH_TOP) txc-fetch-always
 	@if [ -x $< ] && timeout $(TXC_FETCH_TIME) $< $(call TXC_FETCH_VL_RUN,$*) \
-	    > $(@D)/verilator.log 2>&1 && grep -q "txc fetch: PASSED" $(@D)/verilator.log; then \
+	    > $(@D)/verilator.log 2>&1 && grep -q "txc fetch: PASSED" $(@D)/verilator.log \
+	    && ! grep -q '%Error' $(@D)/verilator.log; then \
 	  echo "PASS txc fetch verilator $* $(call TXC_FETCH_PARAMS,$*)" > $@; \
 	else \
 	  echo "FAIL txc fetch verilator $* $(call TXC_FETCH_PARAMS,$*) (log $(@D)/verilator.log)" > $@; \
