@@ -48,6 +48,7 @@ $(NORM_TB_BUILD)/sim.result: $(NORM_TB_DEPS) unit-always
 # Under the raised error limit Verilator goes on past a failed assertion and still exits
 # with 0, so a run also fails on any error line in its log.
 $(NORM_TB_BUILD)/verilator.result: $(NORM_TB_VL_BIN) unit-always
+	@mkdir -p $(@D)
 	@if [ -x $< ] && timeout $(UNIT_TIME_LIMIT) $< $(NORM_TB_VL_RUN) > $(@D)/verilator.log 2>&1 \
 	    && grep -q "norm: PASSED" $(@D)/verilator.log \
 	    && ! grep -q '%Error' $(@D)/verilator.log; then \
