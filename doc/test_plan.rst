@@ -50,9 +50,12 @@ virtual interface, so the same sources run in the simulator and in Verilator.
   results. A test also fails if its shots gave only zero samples, no gate A
   crossing or no fire pulse.
 
-A test passes when the run exits with status 0 and prints its own PASS line.
-Any mismatch is an ``$error``, and the final check turns a nonzero error count
-into ``$fatal``.
+A test passes when the run exits with status 0, prints its own PASS line and
+logs no error. Any mismatch is an ``$error``, and the final check turns a
+nonzero error count into ``$fatal``. A failed assertion ends the simulator's
+run with status 1, while Verilator logs it as an ``%Error`` line and goes on
+under the raised error limit, so the rules fail a Verilator run on any such
+line.
 
 Running
 -------
