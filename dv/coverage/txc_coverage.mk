@@ -26,12 +26,14 @@ $(COV_CHAN_BIN): $(TXC_CHAN_DEPS) dv/coverage/txc_coverage.mk
 	  -CFLAGS "-std=c++17 -O1" -Mdir $(@D) -j $(COV_JOBS) -o V$(TXC_CHAN_TOP) \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; rm -f $@; exit 1; }
 
+# As in the top-level runs, an error line in the log fails the run.
 $(COV_RUN)/unit_txc_chan.result: $(COV_CHAN_BIN) coverage-always
 	@mkdir -p $(@D)
 	@rm -f $(@D)/unit_txc_chan.dat
 	@if timeout $(TXC_CHAN_TIME) $(COV_CHAN_BIN) $(call TXC_CHAN_VL_RUN,build) \
 	    +verilator+coverage+file+$(@D)/unit_txc_chan.dat > $(@D)/unit_txc_chan.log 2>&1 \
-	    && grep -q "txc chan: PASSED" $(@D)/unit_txc_chan.log && [ -s $(@D)/unit_txc_chan.dat ]; then \
+	    && grep -q "txc chan: PASSED" $(@D)/unit_txc_chan.log && ! grep -q '%Error' $(@D)/unit_txc_chan.log \
+	    && [ -s $(@D)/unit_txc_chan.dat ]; then \
 	  echo "PASS unit_txc_chan" > $@; \
 	else \
 	  rm -f $(@D)/unit_txc_chan.dat; \

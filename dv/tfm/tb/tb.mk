@@ -78,10 +78,13 @@ $(TB_BUILD)/sim/%.result: $(TB_F) tb-always
 	  echo "FAIL simulator $* (log $(@D)/$*.log)" > $@; \
 	fi
 
+# Under the raised error limit Verilator goes on past a failed assertion and still exits
+# with 0, so a run also fails on any error line in its log.
 $(TB_BUILD)/verilator/%.result: $(TB_VL_BIN) tb-always
 	@mkdir -p $(@D)
 	@if [ -x $(TB_VL_BIN) ] && timeout $(TB_TIME_LIMIT) $(TB_VL_BIN) $(call TB_VL_RUN,$*) \
-	    > $(@D)/$*.log 2>&1 && grep -q "PASS $* seed" $(@D)/$*.log; then \
+	    > $(@D)/$*.log 2>&1 && grep -q "PASS $* seed" $(@D)/$*.log \
+	    && ! grep -q '%Error' $(@D)/$*.log; then \
 	  echo "PASS verilator $*" > $@; \
 	else \
 	  echo "FAIL verilator $* (log $(@D)/$*.log)" > $@; \
