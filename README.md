@@ -441,10 +441,10 @@ hang.
 - `.ci/run` is aimed at about 100 minutes on two cores (CI stops a run at
   120). Before the tests of overlapping shots, the arm wait and the slow TFM
   stream were added, it passed all 25 steps in 108 minutes under
-  `taskset -c 0,1`. On this tree it passed all 25 steps in 60 minutes of steps
-  on eight cores, with other simulation and layout jobs running beside it; the
-  two-core time was not measured again, and the four new beamformer tests and
-  the new TFM test run at every build and in every simulator of the suites.
+  `taskset -c 0,1`, over that aim. On this tree it passed all 25 steps in 26
+  minutes on eight cores with little else running. The two-core time was not
+  measured again, and since then the top-level suites, the miter checks and
+  the TCG framing proofs have grown.
 - The beamformer keeps its own AXI4-Lite slave (`npa_regs_axi`), close to the
   one that the TFM engine and the transmit beamformer share, and the
   testbench make rules of the two companion blocks repeat each other.
